@@ -1,0 +1,2 @@
+rtl/top/kok_counters.sv
+rtl/top/kok_vpu.sv
