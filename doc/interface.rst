@@ -1,0 +1,593 @@
+Kokanee-VPU interface specification
+===================================
+
+Kokanee is a RISC-V vector unit for RVV 1.0 with the Zve64x subset (integer and fixed-point, ELEN 64). It sits beside a scalar core, which executes every scalar instruction, ``vsetvl``, ``vsetvli`` and ``vsetivli``, and the vector CSR accesses itself. The core sends each other vector instruction once it is non-speculative, together with its scalar operands and the current values of ``vtype``, ``vl``, ``vstart`` and ``vxrm``. The unit executes the instruction against its own vector registers and against memory behind one AXI4 master port, and answers with exactly one response per instruction, in program order.
+
+This document specifies everything that can be seen at the ports of the top module ``kok_vpu``. It is written so that a reference model and a testbench can be built from it without the RTL.
+
+Builds
+------
+
+Two builds are delivered. They differ only in the parameters below, which are fixed per build in the package ``kok_cfg_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - VLEN (bits)
+     - 1024
+     - 256
+   * - VLENB (bytes)
+     - 128
+     - 32
+   * - Width of ``vl`` and ``vstart`` fields (``VL_W``)
+     - 11
+     - 9
+   * - AXI data width
+     - 512
+     - 128
+   * - AXI ID width
+     - 6
+     - 4
+   * - Reads outstanding on AXI (distinct IDs)
+     - 48
+     - 16
+   * - Writes awaiting B
+     - 32
+     - 8
+   * - Line buffer lines (64 bytes each)
+     - 32
+     - 8
+
+Physical addresses are 56 bits and virtual addresses follow Sv39. A memory line is 64 bytes on both builds.
+
+Clock and reset
+---------------
+
+The unit has one clock ``clk`` and one synchronous, active-high reset ``rst``. There is a single clock and reset domain, so a reset always resets the whole unit. While ``rst`` is high the unit asserts no valid output and no ready output, so no port accepts a transfer.
+
+A reset abandons every outstanding AXI transaction and MMU request. The system must reset the AXI subordinate and the MMU together with the unit, because a response that arrives after the reset for a transaction issued before it would be taken as a response to a new transaction.
+
+When ``rst`` falls, the unit clears all 32 vector registers to zero. This takes at most 40 cycles. Until it is done, ``dispatch_ready`` and ``inval_ready`` stay low. The first dispatch can be accepted in the cycle ``dispatch_ready`` rises. After reset all counters read zero, the micro-TLB and the line buffer are empty, and the epoch bit expected on dispatch is 0.
+
+Ports
+-----
+
+Every transfer on a valid/ready pair happens in a cycle where both are high. A sender must hold valid and its payload stable until the transfer. The unit never makes a ready depend combinationally on the valid of the same port. Widths in the tables use the build parameters above.
+
+Dispatch
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``dispatch_valid``
+     - in
+     - 1
+     - An instruction is offered
+   * - ``dispatch_ready``
+     - out
+     - 1
+     - The unit accepts it in this cycle
+   * - ``dispatch_insn``
+     - in
+     - 32
+     - Instruction bits
+   * - ``dispatch_rs1``
+     - in
+     - 64
+     - Value of x[rs1], or zero where the instruction has no rs1 operand
+   * - ``dispatch_rs2``
+     - in
+     - 64
+     - Value of x[rs2] (stride), or zero
+   * - ``dispatch_vtype``
+     - in
+     - 8
+     - ``vtype[7:0]``: vma (7), vta (6), vsew (5:3), vlmul (2:0)
+   * - ``dispatch_vill``
+     - in
+     - 1
+     - ``vtype.vill``
+   * - ``dispatch_vl``
+     - in
+     - VL_W
+     - Current ``vl``
+   * - ``dispatch_vstart``
+     - in
+     - VL_W
+     - Current ``vstart``
+   * - ``dispatch_vxrm``
+     - in
+     - 2
+     - Current ``vxrm``
+   * - ``dispatch_epoch``
+     - in
+     - 1
+     - The core's trap epoch
+
+The core sends every vector instruction except ``vsetvl``, ``vsetvli``, ``vsetivli`` and CSR instructions, in program order. The immediate forms carry their immediate in the instruction bits. The core may dispatch younger instructions before older responses arrive, with two exceptions:
+
+- After a fault-only-first load the core dispatches nothing until that load's response, because the response may change ``vl``.
+- After an instruction that returns a scalar (``vmv.x.s``), the core must not use the destination x register before the response. It may dispatch further vector instructions meanwhile.
+
+The core keeps ``vstart`` as RVV defines it. After a ``RESP_DONE``, ``RESP_SCALAR`` or ``RESP_VL`` response it sets ``vstart`` to zero. After a ``RESP_TRAP`` response it sets ``vstart`` to the response's ``resp_vstart``.
+
+Trap epoch
+^^^^^^^^^^
+
+The core keeps an epoch bit, which is 0 after reset, and sends it with every instruction. It flips the bit in the cycle it accepts a ``RESP_TRAP`` response. The unit keeps its own copy and flips it at the same handshake. An instruction whose epoch differs from the unit's copy is accepted and discarded without any effect and without a response. This lets a core whose dispatch register still holds a younger instruction when the trap arrives leave it there to be drained, instead of withdrawing it.
+
+Response
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``resp_valid``
+     - out
+     - 1
+     - A response is offered
+   * - ``resp_ready``
+     - in
+     - 1
+     - The core accepts it
+   * - ``resp_kind``
+     - out
+     - 2
+     - Kind, see below
+   * - ``resp_data``
+     - out
+     - 64
+     - Scalar result or new ``vl``
+   * - ``resp_cause``
+     - out
+     - 5
+     - Exception code of a trap
+   * - ``resp_vstart``
+     - out
+     - VL_W
+     - ``vstart`` of a trap
+   * - ``resp_tval``
+     - out
+     - 64
+     - ``xtval`` of a trap
+   * - ``resp_vxsat``
+     - out
+     - 1
+     - The instruction saturated, OR it into ``vxsat``
+
+.. list-table:: Response kinds
+   :header-rows: 1
+
+   * - ``resp_kind``
+     - Name
+     - Meaning
+   * - 0
+     - ``RESP_DONE``
+     - The instruction completed, or will complete without any further architectural event
+   * - 1
+     - ``RESP_SCALAR``
+     - ``resp_data`` is the value for the destination x register
+   * - 2
+     - ``RESP_VL``
+     - Fault-only-first load trimmed; ``resp_data`` is the new ``vl``
+   * - 3
+     - ``RESP_TRAP``
+     - The instruction trapped, with ``resp_cause``, ``resp_vstart`` and ``resp_tval``
+
+Fields that a kind does not use are zero. Every accepted instruction whose epoch matched gets exactly one response, and responses come in dispatch order. The unit holds ``resp_valid`` and the fields until ``resp_ready``. A slow core stalls the unit, but never loses or reorders a response.
+
+A response is sent once the instruction can no longer trap and its result is known. For arithmetic instructions that is as soon as they are decoded, so ``RESP_DONE`` can arrive before the vector registers are written. Later vector instructions still see the new values, because the unit keeps register dependences itself. A load's response can arrive before its data has been read from memory, and a store's response before its data has been written. The memory ordering rules below say what the core must do about this.
+
+Traps
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``resp_cause``
+     - Exception
+     - ``resp_vstart``
+     - ``resp_tval``
+   * - 2
+     - Illegal instruction
+     - The dispatched ``vstart``
+     - The instruction bits
+   * - 5
+     - Load access fault
+     - Index of the first faulting element
+     - Virtual address, see below
+   * - 7
+     - Store access fault
+     - Index of the first faulting element
+     - Virtual address, see below
+   * - 13
+     - Load page fault
+     - Index of the first faulting element
+     - Virtual address, see below
+   * - 15
+     - Store page fault
+     - Index of the first faulting element
+     - Virtual address, see below
+
+For a memory fault ``resp_tval`` is the virtual address of the first byte of the faulting access. When an element is split across two pages and the second page faults, it is the first byte on that second page. For segment accesses the element index counts segments, and the fault is the first in the order segment 0 field 0, segment 0 field 1, and so on.
+
+When an instruction traps:
+
+- An illegal instruction changes no state.
+- A load or store that faults at element *i* has performed every active element before *i* (for segments, every field before the faulting field of segment *i*). Those elements are written to the destination registers or to memory exactly as without the fault. Every other byte of the destination registers keeps its old value. No element at or after *i* is accessed in memory.
+- Every instruction dispatched after the trapping one is discarded by the unit. It has no effect and gets no response. The core re-executes it after the trap handler, as for any trap.
+
+A fault-only-first load that faults at element *i* > 0 does not trap. It performs the elements before *i*, responds with ``RESP_VL`` and ``resp_data`` = *i*, and leaves the bytes of later elements unchanged. A fault at element 0 traps as above.
+
+Illegal instructions
+^^^^^^^^^^^^^^^^^^^^
+
+The unit raises an illegal-instruction trap for:
+
+- an encoding that is not a Zve64x integer or fixed-point instruction, including every floating-point encoding and ``vsetvl``, ``vsetvli`` and ``vsetivli``;
+- ``vill`` set, except for whole-register loads, stores and moves;
+- a reserved ``vsew`` or ``vlmul``, ``vl`` above VLMAX, an EEW above 64, an EMUL outside 1/8 to 8, or EMUL times fields above 8;
+- a register group not aligned to its EMUL, and the register overlaps that RVV 1.0 forbids;
+- ``vmulh``, ``vmulhu``, ``vmulhsu`` and ``vsmul`` at SEW 64, which Zve64x excludes;
+- a nonzero ``vstart`` on any instruction that is not a load or store;
+- an instruction of the subset that the unit does not yet execute (see Implemented instructions).
+
+Illegal instructions are taken in order. The unit accepts no instruction after an illegal one until the trap response has been accepted.
+
+MMU
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``mmu_req_valid``
+     - out
+     - 1
+     - Translation request
+   * - ``mmu_req_ready``
+     - in
+     - 1
+     - The MMU accepts it
+   * - ``mmu_req_vpn``
+     - out
+     - 27
+     - Virtual page number, VA[38:12]
+   * - ``mmu_req_store``
+     - out
+     - 1
+     - The translation is for a store
+   * - ``mmu_resp_valid``
+     - in
+     - 1
+     - Answer to the outstanding request, one cycle, always accepted
+   * - ``mmu_resp_ppn``
+     - in
+     - 44
+     - PPN of the leaf entry
+   * - ``mmu_resp_size``
+     - in
+     - 2
+     - Page size: 0 is 4 KiB, 1 is 2 MiB, 2 is 1 GiB
+   * - ``mmu_resp_readable``
+     - in
+     - 1
+     - A load may use the page
+   * - ``mmu_resp_writable``
+     - in
+     - 1
+     - A store may use the page without changing the entry
+   * - ``mmu_resp_fault``
+     - in
+     - 2
+     - 0 none, 1 page fault, 2 access fault
+   * - ``mmu_flush_valid``
+     - in
+     - 1
+     - Flush request from the core
+   * - ``mmu_flush_ready``
+     - out
+     - 1
+     - The unit accepts the flush
+
+The MMU is the core's, and it walks the page tables of the current privilege mode and ``satp``. The unit has at most one request outstanding and sends the next only after the response. The response may come any number of cycles after the request is accepted.
+
+``mmu_resp_readable`` means the leaf is readable (R, or X with MXR), A is set, and the privilege rules allow a load. ``mmu_resp_writable`` means W and D are both set and the privilege rules allow a store. For a superpage, the unit uses the low VPN bits of the address in place of the low PPN bits.
+
+The unit translates virtual addresses whose bits 63 to 39 all equal bit 38. Any other address is a page fault at that element without an MMU request. A load on an entry that is not readable is a page fault. A store on an entry that is not writable sends a new request with ``mmu_req_store`` high, so an MMU that sets D in hardware can do so, and it faults only if that response reports a fault or is still not writable. A response with ``mmu_resp_fault`` = 1 gives the page-fault cause and 2 the access-fault cause of the access.
+
+The core raises ``mmu_flush_valid`` after ``sfence.vma`` or a ``satp`` change and holds it until ``mmu_flush_ready``. The unit accepts it once no translation is in progress, and from then on translates only with entries loaded after the flush. Instructions accepted before the flush may already have translated some elements, so the core sends the flush only after every older vector memory instruction has responded if those must see the new mapping.
+
+Invalidate
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``inval_valid``
+     - in
+     - 1
+     - Invalidate request
+   * - ``inval_ready``
+     - out
+     - 1
+     - The unit accepts it
+   * - ``inval_line``
+     - in
+     - 50
+     - Physical line address, PA[55:6]
+   * - ``inval_all``
+     - in
+     - 1
+     - Invalidate every line, ``inval_line`` ignored
+
+The line buffer is not coherent. The core sends the physical line address of each of its own stores, and of each coherence request from the system, on this port, and can drop every line at once. A vector load dispatched after the handshake never returns data held in the buffer before it.
+
+Memory (AXI4 master)
+~~~~~~~~~~~~~~~~~~~~
+
+The port follows AMBA AXI4 with the signals listed below and no others. ``axi_awlock`` and ``axi_arlock`` are 0, ``axi_awcache`` and ``axi_arcache`` are 4'b0011, and ``axi_awprot`` and ``axi_arprot`` are 3'b000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AW
+     - ``axi_awvalid``, ``axi_awready``, ``axi_awid``, ``axi_awaddr`` (56), ``axi_awlen``, ``axi_awsize``, ``axi_awburst``, ``axi_awlock``, ``axi_awcache``, ``axi_awprot``
+   * - W
+     - ``axi_wvalid``, ``axi_wready``, ``axi_wdata``, ``axi_wstrb``, ``axi_wlast``
+   * - B
+     - ``axi_bvalid``, ``axi_bready``, ``axi_bid``, ``axi_bresp``
+   * - AR
+     - ``axi_arvalid``, ``axi_arready``, ``axi_arid``, ``axi_araddr`` (56), ``axi_arlen``, ``axi_arsize``, ``axi_arburst``, ``axi_arlock``, ``axi_arcache``, ``axi_arprot``
+   * - R
+     - ``axi_rvalid``, ``axi_rready``, ``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast``
+
+.. list-table:: Transactions
+   :header-rows: 1
+
+   * - Property
+     - Large
+     - Small
+   * - Read: one 64-byte line, line-aligned address
+     - ARLEN 0, ARSIZE 6
+     - ARLEN 3, ARSIZE 4
+   * - Write: one 64-byte line, line-aligned address, byte strobes
+     - AWLEN 0, AWSIZE 6
+     - AWLEN 3, AWSIZE 4
+   * - Burst type
+     - INCR
+     - INCR
+   * - Read IDs
+     - 0 to 47, each used by one read at a time
+     - 0 to 15, each used by one read at a time
+   * - Write ID
+     - 0 for every write
+     - 0 for every write
+
+A write may carry strobes that are all zero on some beats. R beats of different IDs may come in any order and, on the small build, interleave. B responses come in order because every write uses ID 0. ``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error.
+
+The unit never has a read and a write of the same line outstanding together: a read of a line waits while a write to it awaits B, and a write waits while a read of it is outstanding.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``status_busy``
+     - 1
+     - An accepted instruction has not responded, or any of the two pending flags below is set
+   * - ``status_stores_pending``
+     - 1
+     - A vector store has an element not yet written to memory and acknowledged
+   * - ``status_loads_pending``
+     - 1
+     - A vector load has a memory read not yet returned
+   * - ``bus_error_valid``
+     - 1
+     - One-cycle pulse for each AXI error response
+   * - ``bus_error_addr``
+     - 56
+     - Byte address of the line whose transaction failed
+   * - ``bus_error_write``
+     - 1
+     - 1 for a write error, 0 for a read error
+
+Counters
+~~~~~~~~
+
+``counter_value`` shows, one cycle after ``counter_index`` is presented, the 64-bit count selected by it. Counters are cleared by reset and wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``CNT_CYCLES``
+     - Cycles since reset
+   * - 1
+     - ``CNT_INSTRUCTIONS``
+     - Responses sent
+   * - 2
+     - ``CNT_UOPS``
+     - Micro-ops committed
+   * - 3
+     - ``CNT_TRAPS``
+     - Trap responses
+   * - 4
+     - ``CNT_LOOKUPS``
+     - Line buffer lookups
+   * - 5
+     - ``CNT_HITS``
+     - Lookups that hit a line
+   * - 6
+     - ``CNT_MISSES``
+     - Lookups that took a new read ID
+   * - 7
+     - ``CNT_JOINS``
+     - Lookups that joined an outstanding read
+   * - 8
+     - ``CNT_ALLOCATIONS``
+     - Fills that allocated a line
+   * - 9
+     - ``CNT_EVICTIONS``
+     - Valid lines replaced
+   * - 10
+     - ``CNT_NO_ALLOCATE``
+     - Indexed fills delivered without allocating because the line was predicted nontemporal
+   * - 11
+     - ``CNT_ALL_PINNED``
+     - Fills delivered without allocating because every line was pinned
+   * - 12
+     - ``CNT_AXI_READS``
+     - AR transfers
+   * - 13
+     - ``CNT_AXI_WRITES``
+     - AW transfers
+   * - 14
+     - ``CNT_BUS_ERRORS``
+     - Error responses on R or B
+   * - 15
+     - ``CNT_TLB_MISSES``
+     - MMU requests
+
+The C header ``sw/kok_vpu.h`` gives these indices, the response kinds and the cause codes to software.
+
+Trace
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``trace_valid``
+     - 1
+     - One line buffer event in this cycle
+   * - ``trace_kind``
+     - 2
+     - 0 allocation, 1 hit, 2 eviction
+   * - ``trace_line``
+     - 50
+     - Physical line address, PA[55:6]
+   * - ``trace_touch``
+     - 16
+     - Touch bitmap after the event, one bit per 32-bit word
+   * - ``trace_temporal``
+     - 1
+     - Temporal bit after the event
+
+A tour of a line runs from its allocation to its eviction. Its eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour. The trace is for observation only and never stalls the unit.
+
+Execution
+---------
+
+Registers and elements
+~~~~~~~~~~~~~~~~~~~~~~
+
+Register *r* holds VLENB bytes. Element *i* of a group at EEW *e* starting at register *r* occupies bytes ``i*e/8`` onwards of the group, where the group is the concatenation of registers *r*, *r*+1, and so on. Mask bit *i* is bit ``i mod 8`` of byte ``i/8`` of ``v0``.
+
+An element is active when its index is at least ``vstart`` and below ``vl``, and either the instruction is unmasked or its mask bit is 1. Only active elements are written. Every other byte of a destination group, below ``vstart``, masked off or in the tail, keeps its old value. The unit treats tail-agnostic and mask-agnostic as undisturbed, which RVV allows. With ``vl`` = 0 or ``vstart`` >= ``vl``, an element-wise instruction changes no register and no memory, and responds with ``RESP_DONE``. ``vmv.x.s`` reads element 0 whatever ``vl`` is.
+
+Memory accesses
+~~~~~~~~~~~~~~~
+
+Element *i* of a unit-stride access at EEW *e* is at virtual address ``rs1 + i*e/8``. Elements need not be aligned. An element that crosses a page boundary is split, and each part is translated and checked on its own. Masked-off elements and elements outside ``vstart`` to ``vl`` access no memory and cannot fault.
+
+Every memory access, including one that the line buffer serves, reads or writes the same bytes as a sequence of single-element accesses in element order would, with the ordering rules below.
+
+Memory ordering
+~~~~~~~~~~~~~~~
+
+The unit keeps the order of its own accesses where they meet on one address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A vector store, then a vector load of overlapping bytes
+     - The load returns the store's data
+   * - A vector load, then a vector store of overlapping bytes
+     - The load returns the data from before the store
+   * - Two vector stores of the same bytes
+     - The younger store's data remains
+   * - Elements of one store with the same address
+     - Performed in element order, so the highest-numbered active element's data remains
+   * - Elements of one load with the same address, or two loads of one line
+     - Free order, and no difference is visible because the unit writes nothing in between
+   * - An AXI read and write of one line
+     - Never outstanding together
+   * - A read error
+     - The affected bytes are written as zero, the instruction completes normally, and ``bus_error_valid`` reports the line
+   * - A write error
+     - Memory holds whatever the subordinate kept, the line buffer drops its copy of the line, and ``bus_error_valid`` reports it. The store has already responded, so no trap is raised
+
+The core's own accesses are ordered against the unit's by the core, using the status port:
+
+- Before a scalar load that may overlap a vector store, the core waits until ``status_stores_pending`` is low.
+- Before a scalar store that may overlap a vector load or store, the core waits until both ``status_loads_pending`` and ``status_stores_pending`` are low. It then performs the store, and sends its line address on the invalidate port before it dispatches the next vector load.
+- A fence waits until ``status_busy`` is low.
+
+Implemented instructions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit executes the following instructions today. Every other legal Zve64x instruction raises an illegal-instruction trap until it is added to this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Instructions
+     - Forms
+   * - Unit-stride loads
+     - ``vle8.v``, ``vle16.v``, ``vle32.v``, ``vle64.v``
+     - masked or unmasked, ``nf`` = 0
+   * - Unit-stride stores
+     - ``vse8.v``, ``vse16.v``, ``vse32.v``, ``vse64.v``
+     - masked or unmasked, ``nf`` = 0
+   * - Add and subtract
+     - ``vadd``, ``vsub``, ``vrsub``
+     - .vv, .vx, .vi where RVV defines them
+   * - Logic
+     - ``vand``, ``vor``, ``vxor``
+     - .vv, .vx, .vi
+   * - Shifts
+     - ``vsll``, ``vsrl``, ``vsra``
+     - .vv, .vx, .vi
+   * - Minimum and maximum
+     - ``vminu``, ``vmin``, ``vmaxu``, ``vmax``
+     - .vv, .vx
+   * - Merge and move
+     - ``vmerge``, ``vmv.v``
+     - .vvm, .vxm, .vim and .v.v, .v.x, .v.i
+   * - Scalar move
+     - ``vmv.x.s``
+     - sign-extended element 0 of vs2 at SEW
