@@ -591,3 +591,16 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Scalar move
      - ``vmv.x.s``
      - sign-extended element 0 of vs2 at SEW
+
+Model-checked rules
+~~~~~~~~~~~~~~~~~~~
+
+The ordering rules above were checked with Rumur on a message-level model of the load-store unit, the line buffer and memory (``make model``). The model has two memory lines of two words each, two read IDs, two buffer lines, three vector memory instructions of any mix and one scalar store with its invalidation. It checks that every load returns exactly the program-order value of each word it reads, that every store is written once, that a read and a write of one line are never outstanding together, that a resident line always matches memory or a write in flight, and that every instruction completes from every reachable state.
+
+Writing the model settled three points that the rules above depend on:
+
+- A read that the line buffer has accepted but not yet sent does not hold back a write of its line that is already on the bus. It waits for that write's B instead. A write that is not yet on the bus waits for every accepted read of its line, including a younger read of other bytes. This cannot deadlock, because such a read waits only for writes that are already on the bus.
+- A store write is passed to the line buffer only after every older load has had its line requests accepted. Without this rule the model finds the case where a younger store overtakes a waiting older load of the same address.
+- After a write error the contents of the line in memory are whatever the subordinate kept, so no later load of that line is checked against program order.
+
+The model leaves out byte masks finer than a word, the cycle-level lookup pipeline with its pins and victim choice, the detection table's capacity, and reset.
