@@ -244,7 +244,7 @@ The unit raises an illegal-instruction trap for:
 - a nonzero ``vstart`` on any instruction that is not a load or store;
 - an instruction of the subset that the unit does not yet execute (see Implemented instructions).
 
-Illegal instructions are taken in order. The unit accepts no instruction after an illegal one until the trap response has been accepted.
+Illegal instructions are taken in order. Instructions dispatched after an illegal one are discarded like those after any other trap, and the unit may accept a few of them before ``dispatch_ready`` falls.
 
 MMU
 ~~~

@@ -1,6 +1,5 @@
 // Handshake and occupancy assertions for every FIFO instance.
 module kok_fifo_check #(
-    parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -29,7 +28,6 @@ module kok_fifo_check #(
 endmodule
 
 bind kok_fifo kok_fifo_check #(
-    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_check (
     .clk       (clk),
