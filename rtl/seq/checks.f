@@ -1,0 +1,1 @@
+rtl/seq/kok_sequencer_check.sv

@@ -1,0 +1,560 @@
+// Reference decode of vector instructions for the sequencer testbench.
+package seq_ref_pkg;
+
+  import kok_pkg::*;
+
+  // OPERAND LAYOUTS
+  typedef enum int {
+    K_BAD,
+    K_SSS,        // vd, vs2, vs1 all at SEW
+    K_MV,         // vmv.v.*
+    K_MERGE,      // vmerge and carry-in forms, v0 always read
+    K_MSS,        // mask result from SEW sources
+    K_DSS,        // widening
+    K_DDS,        // widening with a wide vs2
+    K_SDS,        // narrowing
+    K_GATHER,
+    K_GATHER16,
+    K_SLIDEUP,
+    K_RED,
+    K_WRED,
+    K_MVNR,
+    K_MASKLOGIC,
+    K_MVXS,
+    K_CPOP,
+    K_MVSX,
+    K_EXT2,
+    K_EXT4,
+    K_EXT8,
+    K_MSBF,
+    K_IOTA,
+    K_VID,
+    K_COMPRESS,
+    K_NO64        // SEW 64 excluded
+  } kind_e;
+
+  typedef struct {
+    string name;
+    kind_e kind;
+    bit    vm_fixed;  // only one vm value exists
+    bit    vm_value;
+  } entry_t;
+
+  typedef struct {
+    logic [31:0]     insn;
+    logic [XLEN-1:0] rs1;
+    logic [XLEN-1:0] rs2;
+    logic [7:0]      vtype;
+    logic            vill;
+    int              vl;
+    int              vstart;
+    logic [1:0]      vxrm;
+  } dispatch_t;
+
+  localparam int VLENB_REF = VLEN / 8;
+
+  // OPCODE TABLE
+  // OPI entries by funct6 with their forms (vv, vx, vi).
+  function automatic entry_t opi_entry(int f6, int form);
+    entry_t e;
+    e = '{name: "", kind: K_BAD, vm_fixed: 0, vm_value: 0};
+    case (f6)
+      'h00: e = '{"vadd", K_SSS, 0, 0};
+      'h02: if (form != 2) e = '{"vsub", K_SSS, 0, 0};
+      'h03: if (form != 0) e = '{"vrsub", K_SSS, 0, 0};
+      'h04: if (form != 2) e = '{"vminu", K_SSS, 0, 0};
+      'h05: if (form != 2) e = '{"vmin", K_SSS, 0, 0};
+      'h06: if (form != 2) e = '{"vmaxu", K_SSS, 0, 0};
+      'h07: if (form != 2) e = '{"vmax", K_SSS, 0, 0};
+      'h09: e = '{"vand", K_SSS, 0, 0};
+      'h0a: e = '{"vor", K_SSS, 0, 0};
+      'h0b: e = '{"vxor", K_SSS, 0, 0};
+      'h0c: e = '{"vrgather", K_GATHER, 0, 0};
+      'h0e: e = (form == 0) ? '{"vrgatherei16", K_GATHER16, 0, 0} : '{"vslideup", K_SLIDEUP, 0, 0};
+      'h0f: if (form != 0) e = '{"vslidedown", K_SSS, 0, 0};
+      'h10: e = '{"vadc", K_MERGE, 1, 0};
+      'h11: e = '{"vmadc", K_MSS, 0, 0};
+      'h12: if (form != 2) e = '{"vsbc", K_MERGE, 1, 0};
+      'h13: if (form != 2) e = '{"vmsbc", K_MSS, 0, 0};
+      'h17: e = '{"vmerge", K_MERGE, 0, 0};  // vm selects vmv.v.*
+      'h18: e = '{"vmseq", K_MSS, 0, 0};
+      'h19: e = '{"vmsne", K_MSS, 0, 0};
+      'h1a: if (form != 2) e = '{"vmsltu", K_MSS, 0, 0};
+      'h1b: if (form != 2) e = '{"vmslt", K_MSS, 0, 0};
+      'h1c: e = '{"vmsleu", K_MSS, 0, 0};
+      'h1d: e = '{"vmsle", K_MSS, 0, 0};
+      'h1e: if (form != 0) e = '{"vmsgtu", K_MSS, 0, 0};
+      'h1f: if (form != 0) e = '{"vmsgt", K_MSS, 0, 0};
+      'h20: e = '{"vsaddu", K_SSS, 0, 0};
+      'h21: e = '{"vsadd", K_SSS, 0, 0};
+      'h22: if (form != 2) e = '{"vssubu", K_SSS, 0, 0};
+      'h23: if (form != 2) e = '{"vssub", K_SSS, 0, 0};
+      'h25: e = '{"vsll", K_SSS, 0, 0};
+      'h27: e = (form == 2) ? '{"vmvnr", K_MVNR, 1, 1} : '{"vsmul", K_NO64, 0, 0};
+      'h28: e = '{"vsrl", K_SSS, 0, 0};
+      'h29: e = '{"vsra", K_SSS, 0, 0};
+      'h2a: e = '{"vssrl", K_SSS, 0, 0};
+      'h2b: e = '{"vssra", K_SSS, 0, 0};
+      'h2c: e = '{"vnsrl", K_SDS, 0, 0};
+      'h2d: e = '{"vnsra", K_SDS, 0, 0};
+      'h2e: e = '{"vnclipu", K_SDS, 0, 0};
+      'h2f: e = '{"vnclip", K_SDS, 0, 0};
+      'h30: if (form == 0) e = '{"vwredsumu", K_WRED, 0, 0};
+      'h31: if (form == 0) e = '{"vwredsum", K_WRED, 0, 0};
+      default: ;
+    endcase
+    return e;
+  endfunction
+
+  // OPM entries by funct6 with their forms (vv, vx).
+  function automatic entry_t opm_entry(int f6, int form, int vs1, int vm);
+    entry_t e;
+    string red[8] = '{
+        "vredsum",
+        "vredand",
+        "vredor",
+        "vredxor",
+        "vredminu",
+        "vredmin",
+        "vredmaxu",
+        "vredmax"
+    };
+    string logic_ops[8] = '{
+        "vmandn",
+        "vmand",
+        "vmor",
+        "vmxor",
+        "vmorn",
+        "vmnand",
+        "vmnor",
+        "vmxnor"
+    };
+    e = '{name: "", kind: K_BAD, vm_fixed: 0, vm_value: 0};
+    if (f6 < 8) begin
+      if (form == 0) e = '{red[f6], K_RED, 0, 0};
+    end else if (f6 >= 'h18 && f6 <= 'h1f) begin
+      if (form == 0) e = '{logic_ops[f6-'h18], K_MASKLOGIC, 1, 1};
+    end else begin
+      case (f6)
+        'h08: e = '{"vaaddu", K_SSS, 0, 0};
+        'h09: e = '{"vaadd", K_SSS, 0, 0};
+        'h0a: e = '{"vasubu", K_SSS, 0, 0};
+        'h0b: e = '{"vasub", K_SSS, 0, 0};
+        'h0e: if (form == 1) e = '{"vslide1up", K_SLIDEUP, 0, 0};
+        'h0f: if (form == 1) e = '{"vslide1down", K_SSS, 0, 0};
+        'h10: begin
+          if (form == 1) e = '{"vmv.s.x", K_MVSX, 1, 1};
+          else if (vs1 == 0) e = '{"vmv.x.s", K_MVXS, 1, 1};
+          else if (vs1 == 'h10) e = '{"vcpop", K_CPOP, 0, 0};
+          else if (vs1 == 'h11) e = '{"vfirst", K_CPOP, 0, 0};
+        end
+        'h12: begin
+          if (form == 0 && vs1 inside {2, 3}) e = '{"vext8", K_EXT8, 0, 0};
+          if (form == 0 && vs1 inside {4, 5}) e = '{"vext4", K_EXT4, 0, 0};
+          if (form == 0 && vs1 inside {6, 7}) e = '{"vext2", K_EXT2, 0, 0};
+        end
+        'h14: begin
+          if (form == 0 && vs1 inside {1, 2, 3}) e = '{"vmsbf", K_MSBF, 0, 0};
+          if (form == 0 && vs1 == 'h10) e = '{"viota", K_IOTA, 0, 0};
+          if (form == 0 && vs1 == 'h11) e = '{"vid", K_VID, 0, 0};
+        end
+        'h17: if (form == 0) e = '{"vcompress", K_COMPRESS, 1, 1};
+        'h20, 'h21, 'h22, 'h23, 'h25, 'h29, 'h2b, 'h2d, 'h2f: e = '{"vmul_div_mac", K_SSS, 0, 0};
+        'h24, 'h26, 'h27: e = '{"vmulh", K_NO64, 0, 0};
+        'h30, 'h31, 'h32, 'h33, 'h38, 'h3a, 'h3b, 'h3c, 'h3d, 'h3f: e = '{"vwop", K_DSS, 0, 0};
+        'h3e: if (form == 1) e = '{"vwmaccus", K_DSS, 0, 0};
+        'h34, 'h35, 'h36, 'h37: e = '{"vwop.w", K_DDS, 0, 0};
+        default: ;
+      endcase
+    end
+    if (e.vm_fixed && vm != int'(e.vm_value)) e.kind = K_BAD;
+    return e;
+  endfunction
+
+  // REGISTER GROUP ARITHMETIC (LMUL and EMUL in eighths)
+  function automatic int regs_of(int mul8);
+    return (mul8 < 8) ? 1 : mul8 / 8;
+  endfunction
+
+  function automatic bit aligned(int register, int mul8);
+    return register % regs_of(mul8) == 0;
+  endfunction
+
+  function automatic bit meets(int a, int a_regs, int b, int b_regs);
+    return a < b + b_regs && b < a + a_regs;
+  endfunction
+
+  function automatic bit mul_ok(int mul8);
+    return mul8 >= 1 && mul8 <= 64;
+  endfunction
+
+  function automatic int sew_bits(logic [7:0] vtype);
+    return 8 << vtype[4:3];
+  endfunction
+
+  function automatic int lmul8_of(logic [7:0] vtype);
+    case (vtype[2:0])
+      3'b000:  return 8;
+      3'b001:  return 16;
+      3'b010:  return 32;
+      3'b011:  return 64;
+      3'b101:  return 1;
+      3'b110:  return 2;
+      3'b111:  return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit vtype_usable(logic [7:0] vtype, logic vill);
+    int lmul8 = lmul8_of(vtype);
+    if (vill || vtype[5] || lmul8 == 0) return 0;
+    return sew_bits(vtype) * 8 <= 64 * lmul8 || lmul8 >= 8;
+  endfunction
+
+  function automatic int vlmax_of(logic [7:0] vtype);
+    return VLEN * lmul8_of(vtype) / (8 * sew_bits(vtype));
+  endfunction
+
+  // Widening overlap: only the top of the destination, from a source of at least one register.
+  function automatic bit widen_ok(int d, int d_mul8, int s, int s_mul8);
+    if (!meets(d, regs_of(d_mul8), s, regs_of(s_mul8))) return 1;
+    return s_mul8 >= 8 && s + regs_of(s_mul8) == d + regs_of(d_mul8);
+  endfunction
+
+  // Narrowing overlap: only the bottom of the source.
+  function automatic bit narrow_ok(int d, int d_mul8, int s, int s_mul8);
+    if (!meets(d, regs_of(d_mul8), s, regs_of(s_mul8))) return 1;
+    return d == s;
+  endfunction
+
+  // ARITHMETIC LEGALITY
+  function automatic bit arith_legal(dispatch_t in, entry_t e);
+    int funct3 = in.insn[14:12];
+    bit vm = in.insn[25];
+    int d = in.insn[11:7];
+    int s1 = in.insn[19:15];
+    int s2 = in.insn[24:20];
+    bit vv = funct3 inside {0, 2};
+    int sew = sew_bits(in.vtype);
+    int lmul = lmul8_of(in.vtype);
+    bit ok = 1;
+    int nr;
+
+    if (e.kind == K_BAD) return 0;
+    if (in.vstart != 0) return 0;
+    if (e.kind == K_MVNR) begin
+      nr = s1 + 1;
+      return vm && nr inside {1, 2, 4, 8} && aligned(d, nr * 8) && aligned(s2, nr * 8);
+    end
+    if (!vtype_usable(in.vtype, in.vill) || in.vl > vlmax_of(in.vtype)) return 0;
+
+    case (e.kind)
+      K_SSS, K_NO64: begin
+        ok = aligned(d, lmul) && aligned(s2, lmul) && (!vv || aligned(s1, lmul)) && (vm || d != 0);
+        if (e.kind == K_NO64 && sew == 64) ok = 0;
+        // vmerge with vm set is vmv.v.*
+      end
+      K_MERGE: begin
+        if (e.name == "vmerge" && vm)
+          ok = s2 == 0 && aligned(d, lmul) && (!vv || aligned(s1, lmul));
+        else
+          ok = !vm && d != 0 && aligned(d, lmul) && aligned(s2, lmul) && (!vv || aligned(s1, lmul));
+      end
+      K_MSS: begin
+        ok = aligned(s2, lmul) && narrow_ok(d, 1, s2, lmul);
+        if (vv) ok = ok && aligned(s1, lmul) && narrow_ok(d, 1, s1, lmul);
+      end
+      K_DSS, K_DDS: begin
+        ok = sew <= 32 && lmul <= 32 && aligned(d, 2 * lmul) && (vm || d != 0);
+        if (e.kind == K_DSS) ok = ok && aligned(s2, lmul) && widen_ok(d, 2 * lmul, s2, lmul);
+        else ok = ok && aligned(s2, 2 * lmul);
+        if (vv) ok = ok && aligned(s1, lmul) && widen_ok(d, 2 * lmul, s1, lmul);
+      end
+      K_SDS: begin
+        ok = sew <= 32 && lmul <= 32 && aligned(d, lmul) && aligned(s2, 2 * lmul) &&
+            (vm || d != 0) && narrow_ok(d, lmul, s2, 2 * lmul) && (!vv || aligned(s1, lmul));
+      end
+      K_GATHER: begin
+        ok = aligned(d, lmul) && aligned(s2, lmul) && (vm || d != 0) &&
+            !meets(d, regs_of(lmul), s2, regs_of(lmul));
+        if (vv) ok = ok && aligned(s1, lmul) && !meets(d, regs_of(lmul), s1, regs_of(lmul));
+      end
+      K_GATHER16: begin
+        int emul = 16 * lmul / sew;
+        ok = mul_ok(emul) && aligned(d, lmul) && aligned(s2, lmul) && aligned(s1, emul) &&
+            (vm || d != 0) && !meets(d, regs_of(lmul), s2, regs_of(lmul)) &&
+            !meets(d, regs_of(lmul), s1, regs_of(emul));
+      end
+      K_SLIDEUP: begin
+        ok = aligned(d, lmul) && aligned(s2, lmul) && (vm || d != 0) &&
+            !meets(d, regs_of(lmul), s2, regs_of(lmul));
+      end
+      K_RED: ok = aligned(s2, lmul);
+      K_WRED: ok = sew <= 32 && aligned(s2, lmul);
+      K_MASKLOGIC, K_MVXS, K_CPOP: ok = 1;
+      K_MVSX: ok = s2 == 0;
+      K_EXT2, K_EXT4, K_EXT8: begin
+        int f = (e.kind == K_EXT2) ? 2 : (e.kind == K_EXT4) ? 4 : 8;
+        ok = sew / f >= 8 && mul_ok(lmul / f) && lmul % f == 0 && aligned(d, lmul) &&
+            aligned(s2, lmul / f) && (vm || d != 0) && widen_ok(d, lmul, s2, lmul / f);
+      end
+      K_MSBF: ok = d != s2 && (vm || d != 0);
+      K_IOTA: ok = aligned(d, lmul) && (vm || d != 0) && !meets(d, regs_of(lmul), s2, 1);
+      K_VID: ok = s2 == 0 && aligned(d, lmul) && (vm || d != 0);
+      K_COMPRESS: begin
+        ok = aligned(d, lmul) && aligned(s2, lmul) && !meets(d, regs_of(lmul), s2, regs_of(lmul)) &&
+            !meets(d, regs_of(lmul), s1, 1);
+      end
+      default: ok = 0;
+    endcase
+    return ok;
+  endfunction
+
+  // MEMORY LEGALITY
+  function automatic bit mem_legal(dispatch_t in);
+    bit store = in.insn[6:0] == 7'b0100111;
+    int nf = in.insn[31:29];
+    bit mew = in.insn[28];
+    int mop = in.insn[27:26];
+    bit vm = in.insn[25];
+    int lumop = in.insn[24:20];
+    int width = in.insn[14:12];
+    int d = in.insn[11:7];
+    int s2 = in.insn[24:20];
+    int eew;
+    int sew = sew_bits(in.vtype);
+    int lmul = lmul8_of(in.vtype);
+    int data_mul;
+    int fields = nf + 1;
+
+    case (width)
+      0: eew = 8;
+      5: eew = 16;
+      6: eew = 32;
+      7: eew = 64;
+      default: return 0;
+    endcase
+    if (mew) return 0;
+
+    if (mop == 0 && lumop == 8) begin
+      return vm && fields inside {1, 2, 4, 8} && (!store || eew == 8) && aligned(d, fields * 8);
+    end
+    if (!vtype_usable(in.vtype, in.vill) || in.vl > vlmax_of(in.vtype)) return 0;
+    if (mop == 0 && lumop == 11) return vm && nf == 0 && eew == 8;
+    if (mop == 0 && !(lumop == 0 || (lumop == 16 && !store))) return 0;
+
+    if (mop inside {1, 3}) begin
+      int index_mul = eew * lmul / sew;
+      if (!mul_ok(index_mul) || (eew * lmul) % sew != 0 || !aligned(s2, index_mul)) return 0;
+      data_mul = lmul;
+      if (!store && nf > 0 && meets(d, fields * regs_of(lmul), s2, regs_of(index_mul))) return 0;
+      if (!store && nf == 0) begin
+        if (sew > eew && !widen_ok(d, lmul, s2, index_mul)) return 0;
+        if (sew < eew && !narrow_ok(d, lmul, s2, index_mul)) return 0;
+      end
+    end else begin
+      if ((eew * lmul) % sew != 0) return 0;
+      data_mul = eew * lmul / sew;
+    end
+    if (!mul_ok(data_mul) || !aligned(d, data_mul)) return 0;
+    if (fields * regs_of(data_mul) > 8 || d + fields * regs_of(data_mul) > 32) return 0;
+    if (!store && !vm && d == 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic entry_t arith_entry(dispatch_t in);
+    int funct3 = in.insn[14:12];
+    int f6 = in.insn[31:26];
+    entry_t none = '{name: "", kind: K_BAD, vm_fixed: 0, vm_value: 0};
+    if (in.insn[6:0] != 7'b1010111) return none;
+    case (funct3)
+      0: return opi_entry(f6, 0);
+      4: return opi_entry(f6, 1);
+      3: return opi_entry(f6, 2);
+      2: return opm_entry(f6, 0, in.insn[19:15], in.insn[25]);
+      6: return opm_entry(f6, 1, in.insn[19:15], in.insn[25]);
+      default: return none;
+    endcase
+  endfunction
+
+  function automatic bit is_mem(dispatch_t in);
+    return in.insn[6:0] inside {7'b0000111, 7'b0100111};
+  endfunction
+
+  function automatic bit ref_legal(dispatch_t in);
+    if (is_mem(in)) return mem_legal(in);
+    return arith_legal(in, arith_entry(in));
+  endfunction
+
+  // EXPECTED MICRO-OPS
+  function automatic uop_t illegal_uop(dispatch_t in);
+    uop_t u = '0;
+    u.op = OP_ILLEGAL;
+    u.unit = UNIT_NONE;
+    u.first = 1;
+    u.last = 1;
+    u.vstart = VL_W'(in.vstart);
+    u.scalar = XLEN'(in.insn);
+    u.resp_kind = RESP_TRAP;
+    u.illegal = 1;
+    return u;
+  endfunction
+
+  function automatic op_e arith_op(string name, bit vm);
+    case (name)
+      "vadd": return OP_ADD;
+      "vsub": return OP_SUB;
+      "vrsub": return OP_RSUB;
+      "vand": return OP_AND;
+      "vor": return OP_OR;
+      "vxor": return OP_XOR;
+      "vsll": return OP_SLL;
+      "vsrl": return OP_SRL;
+      "vsra": return OP_SRA;
+      "vminu": return OP_MINU;
+      "vmin": return OP_MIN;
+      "vmaxu": return OP_MAXU;
+      "vmax": return OP_MAX;
+      "vmerge": return vm ? OP_MV : OP_MERGE;
+      "vmv.x.s": return OP_MV_X_S;
+      default: return OP_ILLEGAL;
+    endcase
+  endfunction
+
+  function automatic string uop_text(uop_t u);
+    return $sformatf(
+        "%s unit %0d idx %0d f%0d l%0d dst %0d:%0d s1 %0d:%0d s2 %0d:%0d s3 %0d:%0d old %0d mask %0d vl %0d vstart %0d base %0d scalar %h ill %0d",
+        u.op.name(),
+        u.unit,
+        u.index,
+        u.first,
+        u.last,
+        u.dst_valid,
+        u.dst,
+        u.src1_valid,
+        u.src1,
+        u.src2_valid,
+        u.src2,
+        u.src3_valid,
+        u.src3,
+        u.old_valid,
+        u.mask_valid,
+        u.vl,
+        u.vstart,
+        u.elem_base,
+        u.scalar,
+        u.illegal
+    );
+  endfunction
+
+  // Fills the micro-ops of one dispatched instruction.
+  function automatic void expect_uops(dispatch_t in, ref uop_t list[$]);
+    entry_t e;
+    uop_t u;
+    int count;
+    int eew;
+    int per_reg;
+    bit vm = in.insn[25];
+    int funct3 = in.insn[14:12];
+    int s1 = in.insn[19:15];
+    bit mem = is_mem(in);
+    bit store = in.insn[6:0] == 7'b0100111;
+    bit implemented;
+    op_e op;
+
+    list.delete();
+    e  = arith_entry(in);
+    op = arith_op(e.name, vm);
+    if (mem) begin
+      implemented = in.insn[31:26] == 6'b000000 && in.insn[24:20] == 5'd0;
+    end else begin
+      implemented = op != OP_ILLEGAL;
+    end
+    if (!implemented || !ref_legal(in)) begin
+      list.push_back(illegal_uop(in));
+      return;
+    end
+
+    if (mem) begin
+      case (funct3)
+        0: eew = 8;
+        5: eew = 16;
+        6: eew = 32;
+        default: eew = 64;
+      endcase
+      count = regs_of(eew * lmul8_of(in.vtype) / sew_bits(in.vtype));
+    end else begin
+      eew   = sew_bits(in.vtype);
+      count = (op == OP_MV_X_S) ? 1 : regs_of(lmul8_of(in.vtype));
+    end
+    per_reg = VLENB_REF * 8 / eew;
+
+    for (int k = 0; k < count; k++) begin
+      u = '0;
+      u.first = k == 0;
+      u.last = k == count - 1;
+      u.index = UOP_IDX_W'(k);
+      u.sew = sew_e'(in.vtype[4:3]);
+      u.lmul = lmul_e'(in.vtype[2:0]);
+      u.vta = in.vtype[6];
+      u.vma = in.vtype[7];
+      u.dst_eew = (eew == 8) ? SEW_8 : (eew == 16) ? SEW_16 : (eew == 32) ? SEW_32 : SEW_64;
+      u.src_eew = u.dst_eew;
+      u.vl = VL_W'(in.vl);
+      u.vstart = VL_W'(in.vstart);
+      u.vxrm = vxrm_e'(in.vxrm);
+      u.mask_valid = !vm;
+      u.resp_kind = RESP_DONE;
+      if (mem) begin
+        u.op = store ? OP_STORE : OP_LOAD;
+        u.unit = UNIT_MEM;
+        u.store = store;
+        u.use_scalar = 1;
+        u.scalar = in.rs1;
+        u.elem_base = VL_W'(k * per_reg);
+        if (store) begin
+          u.src3_valid = 1;
+          u.src3 = AREG_W'(in.insn[11:7] + k);
+        end else begin
+          u.dst_valid = 1;
+          u.dst = AREG_W'(in.insn[11:7] + k);
+          u.old_valid = !vm || eew * lmul8_of(in.vtype) < 8 * sew_bits(in.vtype) ||
+              in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
+        end
+      end else if (op == OP_MV_X_S) begin
+        u.op = op;
+        u.unit = UNIT_XLU;
+        u.src2_valid = 1;
+        u.src2 = in.insn[24:20];
+        u.resp_kind = RESP_SCALAR;
+        u.exec_commit = 1;
+      end else begin
+        u.op = op;
+        u.unit = UNIT_INT;
+        u.elem_base = VL_W'(k * per_reg);
+        u.dst_valid = 1;
+        u.dst = AREG_W'(in.insn[11:7] + k);
+        if (funct3 == 0) begin
+          u.src1_valid = 1;
+          u.src1 = AREG_W'(s1 + k);
+        end
+        if (op != OP_MV) begin
+          u.src2_valid = 1;
+          u.src2 = AREG_W'(in.insn[24:20] + k);
+        end
+        if (funct3 == 4) begin
+          u.use_scalar = 1;
+          u.scalar = in.rs1;
+        end else if (funct3 == 3) begin
+          u.use_scalar = 1;
+          if (op inside {OP_SLL, OP_SRL, OP_SRA}) u.scalar = XLEN'(s1);
+          else u.scalar = {{(XLEN - 5) {in.insn[19]}}, in.insn[19:15]};
+        end
+        u.old_valid = (!vm && op != OP_MERGE) || lmul8_of(in.vtype) < 8 ||
+            in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
+      end
+      list.push_back(u);
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,170 @@
+// Random dispatch records for the sequencer testbenches.
+package seq_stim_pkg;
+
+  import kok_pkg::*;
+  import seq_ref_pkg::*;
+
+  function automatic int chance(int percent);
+    return ($urandom_range(99) < percent) ? 1 : 0;
+  endfunction
+
+  function automatic logic [4:0] pick_reg(int group);
+    if (chance(70)) return 5'(($urandom_range(31) / group) * group);
+    return 5'($urandom_range(31));
+  endfunction
+
+  // A vtype with its usable LMUL range for the SEW, or something reserved.
+  function automatic void pick_vtype(output logic [7:0] vtype, output logic vill);
+    int sew;
+    int lmul_codes[$];
+    vill = 0;
+    if (chance(4)) begin
+      vill  = 1;
+      vtype = 8'h00;
+      return;
+    end
+    if (chance(6)) begin
+      vtype = 8'($urandom_range(255));
+      return;
+    end
+    sew = $urandom_range(3);
+    lmul_codes = '{0, 1, 2, 3};
+    if (sew <= 2) lmul_codes.push_back(7);
+    if (sew <= 1) lmul_codes.push_back(6);
+    if (sew == 0) lmul_codes.push_back(5);
+    vtype = {
+      1'($urandom_range(1)),
+      1'($urandom_range(1)),
+      1'b0,
+      2'(sew),
+      3'(lmul_codes[$urandom_range(lmul_codes.size()-1)])
+    };
+  endfunction
+
+  function automatic int pick_vl(logic [7:0] vtype, logic vill);
+    int vlmax;
+    if (vill || vtype[5] || lmul8_of(vtype) == 0) return $urandom_range(VLEN);
+    vlmax = vlmax_of(vtype);
+    if (chance(10)) return 0;
+    if (chance(20)) return vlmax;
+    if (chance(5)) return vlmax + 1;
+    if (chance(3)) return $urandom_range(VLEN);
+    return $urandom_range(vlmax);
+  endfunction
+
+  // IMPLEMENTED ARITHMETIC
+  // funct3, funct6 pairs of the instructions the block executes today
+  function automatic logic [31:0] implemented_arith(logic [7:0] vtype);
+    int f6_list[14] = '{
+        'h00,
+        'h02,
+        'h03,
+        'h04,
+        'h05,
+        'h06,
+        'h07,
+        'h09,
+        'h0a,
+        'h0b,
+        'h25,
+        'h28,
+        'h29,
+        'h17
+    };
+    int group = regs_of(lmul8_of(vtype) == 0 ? 8 : lmul8_of(vtype));
+    int forms[3] = '{0, 3, 4};
+    int f6;
+    int f3;
+    logic vm;
+    if (chance(8)) begin
+      // vmv.x.s
+      return {6'h10, 1'b1, pick_reg(1), 5'd0, 3'b010, pick_reg(1), 7'b1010111};
+    end
+    f6 = f6_list[$urandom_range(13)];
+    f3 = forms[$urandom_range(2)];
+    if (f6 inside {'h02, 'h04, 'h05, 'h06, 'h07} && f3 == 3) f3 = 4;
+    if (f6 == 'h03 && f3 == 0) f3 = 3;
+    vm = 1'($urandom_range(1));
+    if (f6 == 'h17 && vm) begin
+      return {6'(f6), vm, 5'd0, pick_reg(group), 3'(f3), pick_reg(group), 7'b1010111};
+    end
+    return {6'(f6), vm, pick_reg(group), pick_reg(group), 3'(f3), pick_reg(group), 7'b1010111};
+  endfunction
+
+  function automatic logic [31:0] unit_stride(logic [7:0] vtype);
+    int widths[4] = '{0, 5, 6, 7};
+    logic store = 1'($urandom_range(1));
+    return {
+      3'd0,
+      1'b0,
+      2'b00,
+      1'($urandom_range(1)),
+      5'd0,
+      5'($urandom_range(31)),
+      3'(widths[$urandom_range(3)]),
+      pick_reg(chance(50) ? 8 : 2),
+      store ? 7'b0100111 : 7'b0000111
+    };
+  endfunction
+
+  // ANY VECTOR ENCODING
+  function automatic logic [31:0] any_opv();
+    int f3_list[5] = '{0, 2, 3, 4, 6};
+    int f3 = chance(5) ? $urandom_range(7) : f3_list[$urandom_range(4)];
+    int group = 1 << $urandom_range(3);
+    logic [4:0] vs1 = pick_reg(group);
+    if (chance(30)) vs1 = 5'($urandom_range(18));
+    return {
+      6'($urandom_range(63)),
+      1'($urandom_range(1)),
+      pick_reg(group),
+      vs1,
+      3'(f3),
+      pick_reg(group),
+      7'b1010111
+    };
+  endfunction
+
+  function automatic logic [31:0] any_mem();
+    int widths[4] = '{0, 5, 6, 7};
+    int lumops[4] = '{0, 8, 11, 16};
+    int nf = chance(50) ? 0 : $urandom_range(7);
+    int group = 1 << $urandom_range(3);
+    logic [4:0] rs2 = chance(50) ? 5'(lumops[$urandom_range(3)]) : pick_reg(group);
+    int width = chance(90) ? widths[$urandom_range(3)] : $urandom_range(7);
+    return {
+      3'(nf),
+      1'(chance(3)),
+      2'($urandom_range(3)),
+      1'($urandom_range(1)),
+      rs2,
+      5'($urandom_range(31)),
+      3'(width),
+      pick_reg(group),
+      chance(50) ? 7'b0100111 : 7'b0000111
+    };
+  endfunction
+
+  function automatic dispatch_t random_dispatch(int implemented_percent);
+    dispatch_t d;
+    pick_vtype(d.vtype, d.vill);
+    d.vl = pick_vl(d.vtype, d.vill);
+    d.vstart = chance(85) ? 0 : $urandom_range(d.vl + 2);
+    d.vxrm = 2'($urandom_range(3));
+    d.rs1 = {$urandom, $urandom};
+    d.rs2 = {$urandom, $urandom};
+    if (chance(implemented_percent)) begin
+      d.insn = chance(70) ? implemented_arith(d.vtype) : unit_stride(d.vtype);
+    end else begin
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3, 4: d.insn = any_opv();
+        5, 6, 7, 8: d.insn = any_mem();
+        default: d.insn = $urandom;
+      endcase
+    end
+    return d;
+  endfunction
+
+endpackage

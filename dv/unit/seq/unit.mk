@@ -1,0 +1,28 @@
+BUILD ?= large
+SEED ?= 1
+
+SEQ_DIR := build/$(BUILD)/unit-seq
+SEQ_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique
+SEQ_RTL := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv -f rtl/common/sources.f \
+	-f rtl/if/sources.f -f rtl/seq/sources.f rtl/check/kok_fifo_check.sv -f rtl/seq/checks.f
+SEQ_TB := dv/unit/seq/seq_ref_pkg.sv dv/unit/seq/seq_stim_pkg.sv
+SEQ_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: unit-seq
+unit-seq:
+	@mkdir -p $(SEQ_DIR)
+	verilator $(SEQ_VFLAGS) -Mdir $(SEQ_DIR)/decoder --top-module tb_seq_decoder \
+		$(SEQ_RTL) $(SEQ_TB) dv/unit/seq/tb_seq_decoder.sv
+	verilator $(SEQ_VFLAGS) -Mdir $(SEQ_DIR)/sequencer --top-module tb_seq \
+		$(SEQ_RTL) $(SEQ_TB) dv/unit/seq/tb_seq.sv
+	@$(SEQ_DIR)/decoder/Vtb_seq_decoder $(SEQ_RUN) > $(SEQ_DIR)/decoder.log 2>&1; \
+	 $(SEQ_DIR)/sequencer/Vtb_seq $(SEQ_RUN) > $(SEQ_DIR)/sequencer.log 2>&1; \
+	 cat $(SEQ_DIR)/decoder.log $(SEQ_DIR)/sequencer.log | grep -E '^(PASS|FAIL|cycle|  )'; \
+	 results=$$(grep -h '^RESULT' $(SEQ_DIR)/decoder.log $(SEQ_DIR)/sequencer.log); \
+	 runs=$$(printf '%s\n' "$$results" | grep -c '^RESULT'); \
+	 passed=$$(printf '%s\n' "$$results" | sed -n 's/.*passed=\([0-9]*\).*/\1/p' | awk '{s+=$$1} END {print s+0}'); \
+	 failed=$$(printf '%s\n' "$$results" | sed -n 's/.*failed=\([0-9]*\).*/\1/p' | awk '{s+=$$1} END {print s+0}'); \
+	 if [ "$$runs" -ne 2 ]; then failed=$$((failed + 2 - runs)); echo "unit-seq: a testbench did not finish"; fi; \
+	 echo "unit-seq: $$passed passed, $$failed failed"; \
+	 [ "$$failed" -eq 0 ]
