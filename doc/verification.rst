@@ -1,0 +1,303 @@
+Verification
+============
+
+Harness
+-------
+
+``kok_sim`` is a C++ Verilator harness that plays the scalar core around ``kok_vpu``. It reads a test program's ELF and the Spike commit log of that program, issues every vector instruction of the log on the dispatch port, and models the memory, the MMU and the core's side of every other port. Every response, register and stored byte is checked against both Spike and the transaction-level reference model. It is built by ``make sim`` into ``build/$(BUILD)/kok_sim`` from the build's file list and ``rtl/checks.f``, with assertions on and with every register and memory starting from a random value chosen by the seed.
+
+Commit logs
+~~~~~~~~~~~
+
+The log must be written by Spike with both ``-l`` and ``--log-commits``, because trap records and instructions that trap as illegal appear only in the instruction trace. Spike runs at the build's VLEN:
+
+.. code-block:: sh
+
+   spike --isa=rv64im_zicsr_zve64x_zvl1024b -l --log-commits --log=X.commits X.elf
+
+The small build uses ``zvl256b``. Spike needs ``dtc`` from the Debian package ``device-tree-compiler``. A log without both kinds of line is refused. The end of the log is the end of the test, and a program that links a ``tohost`` symbol must have written 1 to it on Spike, or the run fails.
+
+From the log the harness tracks the x registers, ``vtype``, ``vl``, ``vstart``, ``vxrm``, ``satp``, the privilege mode and the SUM and MXR bits of ``mstatus``. A vector instruction is any OP-V instruction other than ``vsetvl``, ``vsetvli`` and ``vsetivli``, and any LOAD-FP or STORE-FP instruction with a vector width. It is dispatched with the values the core held before it, with ``rs1`` only where the instruction has a scalar ``rs1`` operand and ``rs2`` only for strided accesses.
+
+Playing the core
+~~~~~~~~~~~~~~~~
+
+The harness follows the core's rules of the interface specification:
+
+- A random gap of zero to four cycles is left between dispatches.
+- After a fault-only-first load, or an instruction that traps on Spike or in the model, nothing more is dispatched until its response. After a trap response the harness goes on with the next instruction of the log, as a handler that skips the instruction would.
+- The epoch bit flips when a trap response is accepted. After an instruction that the model predicts to trap, one or two younger instructions from later in the log are sometimes offered with the old epoch (``--no-wrong-path`` turns this off). They must have no effect and get no response. A trap response is held back for one cycle if it would be accepted in the same cycle as such an instruction, because the two handshakes in one cycle leave the epoch comparison undefined.
+- A scalar store waits until ``status_loads_pending`` and ``status_stores_pending`` are both low, sampled at least one cycle after the last dispatch. The store is then applied to memory, and its line address is sent on the invalidate port before the next vector instruction.
+- Before a vector memory instruction whose ``satp``, privilege mode, SUM or MXR differs from the MMU's, and after ``sfence.vma``, the harness waits until the unit is idle and sends a flush.
+- A read of ``vxsat`` or ``vcsr`` by the core waits for every older response, and the value Spike read must equal the OR of the ``resp_vxsat`` bits since the last write of ``vxsat``.
+
+Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0 and an ``inval_all`` request are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - What
+     - When
+     - Against
+   * - Response kind, data, cause, ``vstart``, ``tval`` and ``vxsat``
+     - Every response
+     - Model prediction, and Spike's trap record, x register write, trimmed ``vl`` and ``vxsat`` write
+   * - Unused response fields are zero
+     - Every response
+     - Interface specification
+   * - Model registers, model response and model memory
+     - Every dispatch
+     - Spike
+   * - All 32 vector registers, read through the backdoor
+     - Step mode after every instruction, stream mode at every idle point and after every trap
+     - Model and Spike
+   * - Every memory page written since the last check
+     - Same as registers
+     - Model memory
+   * - Every byte stored on Spike since the last check
+     - Same as registers
+     - AXI memory
+   * - Counters 0, 1, 3, 12, 13 and 15 (14 on the large build)
+     - End of the run
+     - Harness counts
+   * - Outputs and ready signals during reset and register zeroing
+     - Reset
+     - Interface specification
+   * - Payload held until accepted on AR, AW, W, response and MMU request
+     - Every cycle
+     - Interface specification
+   * - Burst length, size, type, alignment, ID range, IDs not reused, WLAST, writes outstanding, read and write of one line never outstanding together
+     - Every AXI transfer
+     - Interface specification
+   * - One MMU request outstanding, flush accepted only with no translation in progress
+     - Every cycle
+     - Interface specification
+   * - Bus error pulses name a line and direction that got an error response
+     - Every pulse
+     - AXI model
+   * - Trace hits and evictions follow an allocation, the touch bitmap only grows within a tour
+     - Every trace event
+     - Interface specification
+
+Registers are compared only in builds whose RTL exports ``kok_backdoor_read_vreg`` from ``TOP.kok_vpu.u_backdoor``. The make fragment detects the export, and a build without it says so on its closing line.
+
+Memory and MMU models
+~~~~~~~~~~~~~~~~~~~~~
+
+The AXI subordinate returns the first R beat or the B response no earlier than ``--l2-latency`` cycles after AR or AW. Among reads whose latency has elapsed, it picks one at random for every beat, so reads of different IDs return out of order and, on the small build, interleave. B responses come in order. ``--backpressure`` is the probability that AWREADY, WREADY, ARREADY, ``resp_ready`` and ``mmu_req_ready`` are low in a cycle, and that a new R beat or B response is held back.
+
+Error injection works per line, so that the reference model can see the same memory. With ``--rerr-rate`` P, a fraction P of lines answer every read with SLVERR and random data, and the model reads zeros from them. With ``--werr-rate`` P, a fraction P of lines answer every write with SLVERR and keep their old contents, and the model's writes to them are dropped. Spike's values no longer apply once the model has touched such a line or an error response has been sent, so the Spike checks stop there and the closing line says so.
+
+The MMU walks the program's own Sv39 tables in the AXI memory with the reference model's walker. It accepts a request when it has none outstanding and answers one to eight cycles later. ``--flush-rate`` P raises a flush, and separately an ``inval_all``, with probability P in any cycle.
+
+Options
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Meaning
+   * - ``--elf F``
+     - required
+     - Program, loaded at its physical addresses
+   * - ``--commits F``
+     - required
+     - Spike log of the same program
+   * - ``--mode step|stream``
+     - stream
+     - Step waits for the unit to go idle and compares after every instruction
+   * - ``--ref both|model``
+     - both
+     - With ``model``, Spike only supplies the program flow and operands, and every check is against the model. It is meant for programs where the unit and Spike rightly differ, such as instructions the unit does not yet execute.
+   * - ``--l2-latency N``
+     - 40
+     - Cycles from AR or AW to the first R beat or B
+   * - ``--backpressure P``
+     - 0
+     - Probability that a ready or valid of the harness is held low
+   * - ``--seed S``
+     - 1
+     - Seeds the harness and the unit's initial state
+   * - ``--mem BASE:SIZE``
+     - 0x80000000:0x80000000
+     - Physical memory, as given to Spike with ``-m``. A page whose physical address lies outside it gives an access fault on translation
+   * - ``--max-cycles N``
+     - 5000000
+     - Cycle watchdog, reaching it is a failure
+   * - ``--rerr-rate P``
+     - 0
+     - Fraction of lines whose reads fail
+   * - ``--werr-rate P``
+     - 0
+     - Fraction of lines whose writes fail
+   * - ``--flush-rate P``
+     - 0
+     - Probability of a random MMU flush and ``inval_all`` in a cycle
+   * - ``--reset-at N``
+     - none
+     - Reset again at cycle N and rerun the program
+   * - ``--no-wrong-path``
+     - off
+     - Offer no younger instructions after a trap
+   * - ``--keep-going``
+     - off
+     - Print up to 20 errors instead of stopping at the first
+   * - ``--vcd F``
+     - none
+     - Waveform file
+   * - ``--stats``
+     - off
+     - Print counters, cycles, elements per cycle and tour classes
+
+``kok_sim`` exits with 0 only when every check passed, and prints one closing line that starts with ``kok_sim: PASS`` or ``kok_sim: FAIL`` and the first failure. A response that does not arrive within 200,000 cycles of the last one is a failure as well.
+
+With ``--stats`` the elements per cycle are the active elements of all non-trapping instructions divided by the cycles from the first dispatch to the last response. A tour counts as temporal when its eviction carries the temporal bit and as spatial when more than one word of the touch bitmap is set.
+
+Reference model
+---------------
+
+The reference model is a transaction-level C++ model of the unit, written from the interface specification without reference to the RTL. It executes one dispatched instruction at a time, in program order, and returns the response the unit must give. Its state is the 32 vector registers. Memory is reached through a ``PhysMem`` object supplied by the caller, and every element address is translated through an ``Sv39`` walker over the same memory. The harness gives the model its own copy of memory, so the model's stores can be compared with the unit's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Meaning
+   * - ``Model(Config{vlen}, mem, mmu)``
+     - Model of one build, registers zero
+   * - ``reset()``
+     - Clears every register, as a reset of the unit does
+   * - ``execute(Dispatch)``
+     - Executes one instruction with the dispatched scalar operands and CSR values, returns its ``Response``
+   * - ``vreg(r)``
+     - The VLENB bytes of register *r*
+   * - ``set_vreg(r, bytes)``
+     - Loads a register, for checkers that start from a known state
+   * - ``set_full_isa(true)``
+     - Accepts every Zve64x instruction the model executes, not only the implemented list
+   * - ``Sv39::set_satp``, ``set_mode``, ``walk(vpn, store)``
+     - Page walk for the MMU port, with the result fields of ``mmu_resp_*``
+
+The model follows these rules of the specification:
+
+- An instruction outside the implemented list traps as illegal, so the model predicts the traps of the unit as it is today. The other illegal cases are checked in the same way for every instruction the model knows. An illegal instruction changes nothing and reports the dispatched ``vstart`` and the instruction bits.
+- Tail and masked-off elements, and elements below ``vstart``, are left undisturbed whatever ``vta`` and ``vma`` say.
+- Elements are accessed in element order (segment, then field). An element that crosses a 4 KiB boundary is split, and each part is translated on its own. The first part that faults ends the instruction with ``vstart`` at that element and ``tval`` at the first byte of that part, after every earlier element has been performed.
+- A fault-only-first load that faults past element 0 returns ``RESP_VL``, and a fault at element 0 traps.
+- An address whose bits 63 to 39 differ from bit 38 is a page fault without a walk.
+
+The walker follows the privileged specification for Sv39 with hardware A and D updates absent, as Spike does by default. A clear A bit, or a store to a page whose D bit is clear, is a page fault. ``readable`` is R (or X with MXR) and A, ``writable`` is W and D, and the U bit is checked against the privilege mode and SUM. In M mode, or with ``satp`` in Bare mode, the translation is the identity with 4 KiB pages. ``PhysMem::accessible`` marks physical holes, and a walk that reads a page table entry in a hole, or whose leaf maps a hole, gives an access fault.
+
+The model already executes the rest of the Zve64x integer and fixed-point set: widening, narrowing and extension, compares and carries, saturating, averaging and scaling arithmetic, multiply, multiply-add and divide, reductions, mask operations, slides, gathers, compress, scalar and whole-register moves, and strided, indexed, segment, whole-register, mask and fault-only-first accesses. The top-level tests use only the implemented list.
+
+Self-test and replay
+~~~~~~~~~~~~~~~~~~~~
+
+``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses, ``vwmaccus`` and the ``.wx`` widening forms are not generated yet, so they are checked by neither Spike nor the self-test.
+
+``kok_replay`` (``dv/model/replay.cpp``) replays a Spike log through the model. It loads the ELF, follows the x registers, vector CSRs, ``satp``, ``mstatus`` and privilege mode from the log, applies scalar stores to its memory, and executes every vector instruction on the model. For each one it compares the registers Spike wrote, the bytes stored, a scalar result and a trimmed ``vl``. An instruction that traps on Spike is found when the trap handler reads ``mepc``, and its cause, ``vstart`` and ``tval`` (read by the handler before ``mepc``) are compared with the model's trap. ``make tests-replay`` runs it on every test program.
+
+Test plan
+---------
+
+Top-level test programs are assembly files in ``dv/tests/cases``, built by ``make tests`` into ``tests/<name>.elf`` and run on Spike at the build's VLEN into ``tests/<name>.commits``. Spike runs with ``-l --log-commits`` and an instruction limit, and a program passes on Spike only if it reaches ``tohost`` with a pass code and its log holds vector instructions. The logs are rebuilt when ``BUILD`` changes to a build with another VLEN. ``dv/tests/tests.list`` names each run with its ``kok_sim`` options, and ``dv/tests/known_failing.list`` names the runs that are expected to fail, with the reason.
+
+Program environment
+~~~~~~~~~~~~~~~~~~~
+
+``common/crt.S`` builds the page tables, enables vectors and enters S mode with Sv39 on. Every page maps to the same physical address with A and D set, except the special pages below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Virtual address
+     - Mapping
+   * - 0x80000000 to 0x801FFFFF
+     - 4 KiB pages, program, tables and stack
+   * - 0x801FB000
+     - 4 KiB page mapped to physical 0x40000000, where Spike has no memory, so access faults
+   * - 0x801FD000
+     - A clear, every access page faults
+   * - 0x801FE000
+     - Read only, stores page fault
+   * - 0x801FF000
+     - Not valid
+   * - 0x80200000 to 0x807FFFFF
+     - 2 MiB pages, test data (``DATA_BASE``)
+
+The M-mode handler records and skips illegal-instruction, misaligned, page-fault and access-fault traps. It keeps a count and the last cause, ``tval`` and ``vstart``, clears ``vstart`` and returns to the next instruction, so a program can check its own traps with ``EXPECT_TRAPS``, ``EXPECT_CAUSE`` and ``EXPECT_VSTART`` and go on. The test ends with an ``ecall`` to M mode, which writes the result to ``tohost``.
+
+Programs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Covers
+   * - ``sew_lmul``
+     - ``vle``, ``vadd`` and ``vse`` at every SEW and every legal LMUL from 1/8 to 8, with ``vl`` 0, 1, 3, VLMAX/2+1, VLMAX-1 and VLMAX, masked and unmasked, undisturbed and agnostic policies
+   * - ``arith_ops``
+     - Every implemented arithmetic form at each SEW, masked and unmasked, with immediates at their limits, shift amounts past SEW and signed extremes
+   * - ``mem_order``
+     - A load of the bytes of a store still draining, of bytes shifted by one element, and of the other half of the same line, and a store between two loads of the same bytes
+   * - ``scalar_move``
+     - ``vmv.x.s`` at each SEW and LMUL, with ``vl`` 0, negative values and ``rd`` = x0
+   * - ``illegal``
+     - Reserved encodings, floating-point encodings, misaligned groups, masked ``vd`` = v0, nonzero ``vstart`` on arithmetic and ``vmv.x.s``, and ``vill``, each followed by more work
+   * - ``page_fault``
+     - Load and store page faults at a later element, masked-off faulting elements, the read-only and A-clear pages, and a load and store started at a nonzero ``vstart``
+   * - ``access_fault``
+     - Load and store access faults at element 0 and at a later element, through a page that maps a physical hole
+   * - ``unimplemented``
+     - Legal instructions that the unit does not execute yet, which must trap, followed by more work
+   * - ``misaligned``
+     - Elements that straddle a line, a 4 KiB page and a page with A clear
+   * - ``stream``
+     - 300 iterations of dependent loads, arithmetic, stores and scalar moves, for response backpressure and the reset under traffic
+   * - ``axi_errors``
+     - Loads and stores over many lines with every loaded value stored again, for read and write errors
+   * - ``rand_1`` to ``rand_8``
+     - Random programs, see below
+
+Random programs
+~~~~~~~~~~~~~~~
+
+``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
+
+Reference for each program
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Spike is the reference wherever it defines the unit's outcome. It does not in three cases:
+
+- Spike has no misaligned vector accesses and raises a misaligned trap, where the unit performs the access.
+- Spike executes legal instructions that the unit does not implement yet.
+- Spike has no bus errors. The harness stops its Spike checks at the first error response and goes on against the model, whose memory reads zeros from failing lines and drops writes to them.
+
+Access faults come from physical holes. Spike has memory only from 0x80000000 to 0xFFFFFFFF, so the memory given to the model and to the walker must report the same holes through ``PhysMem::accessible``, or ``access_fault`` cannot match Spike.
+
+``misaligned`` and ``unimplemented`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access. Both runs are in ``known_failing.list`` until ``kok_sim`` has that mode.
+
+Results
+~~~~~~~
+
+These were run on the model and the test programs alone, without RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make unit-model BUILD=large``
+     - 158 self-test checks, 19 programs and 4 full-set programs, no failure
+   * - ``make unit-model BUILD=small``
+     - 158 self-test checks, 19 programs and 4 full-set programs, no failure
+   * - ``make tests-replay BUILD=large``
+     - 19 programs, no mismatch against Spike
+   * - ``make tests-replay BUILD=small``
+     - 19 programs, no mismatch against Spike

@@ -1,0 +1,1321 @@
+#include "kok_model.h"
+
+#include <algorithm>
+#include <cstring>
+
+namespace kok {
+
+namespace {
+
+using u128 = unsigned __int128;
+using s128 = __int128;
+
+// INSTRUCTION FIELDS
+uint32_t field(uint32_t insn, unsigned hi, unsigned lo) {
+  return (insn >> lo) & ((1u << (hi - lo + 1)) - 1);
+}
+
+constexpr uint32_t kOpcodeLoadFp = 0x07;
+constexpr uint32_t kOpcodeStoreFp = 0x27;
+constexpr uint32_t kOpcodeVector = 0x57;
+
+enum Funct3 : unsigned {
+  OPIVV = 0,
+  OPFVV = 1,
+  OPMVV = 2,
+  OPIVI = 3,
+  OPIVX = 4,
+  OPFVF = 5,
+  OPMVX = 6,
+  OPCFG = 7
+};
+
+// ELEMENT ARITHMETIC
+uint64_t width_mask(unsigned width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
+
+int64_t sign_extend(uint64_t value, unsigned width) {
+  if (width >= 64) return static_cast<int64_t>(value);
+  unsigned shift = 64 - width;
+  return static_cast<int64_t>(value << shift) >> shift;
+}
+
+int log2_of(unsigned value) {
+  int result = 0;
+  while ((1u << result) < value) ++result;
+  return result;
+}
+
+// Fixed-point rounding increment for a right shift by d bits
+unsigned round_increment(u128 value, unsigned d, unsigned vxrm) {
+  if (d == 0) return 0;
+  unsigned bit_d = static_cast<unsigned>((value >> d) & 1);
+  unsigned bit_d1 = static_cast<unsigned>((value >> (d - 1)) & 1);
+  bool low_nonzero = d >= 2 && (value & ((static_cast<u128>(1) << (d - 1)) - 1)) != 0;
+  bool all_nonzero = (value & ((static_cast<u128>(1) << d) - 1)) != 0;
+  switch (vxrm & 3) {
+    case 0: return bit_d1;
+    case 1: return bit_d1 & (low_nonzero || bit_d);
+    case 2: return 0;
+    default: return !bit_d && all_nonzero;
+  }
+}
+
+uint64_t round_shift_unsigned(u128 value, unsigned d, unsigned vxrm) {
+  return static_cast<uint64_t>((value >> d) + round_increment(value, d, vxrm));
+}
+
+s128 round_shift_signed(s128 value, unsigned d, unsigned vxrm) {
+  return (value >> d) + round_increment(static_cast<u128>(value), d, vxrm);
+}
+
+int64_t signed_max(unsigned width) { return static_cast<int64_t>(width_mask(width - 1)); }
+int64_t signed_min(unsigned width) { return -signed_max(width) - 1; }
+
+s128 clamp_signed(s128 value, unsigned width, bool& sat) {
+  if (value > signed_max(width)) { sat = true; return signed_max(width); }
+  if (value < signed_min(width)) { sat = true; return signed_min(width); }
+  return value;
+}
+
+u128 clamp_unsigned(u128 value, unsigned width, bool& sat) {
+  if (value > width_mask(width)) { sat = true; return width_mask(width); }
+  return value;
+}
+
+// REGISTER GROUPS
+unsigned group_regs(int emul_log2) { return emul_log2 > 0 ? 1u << emul_log2 : 1; }
+
+bool aligned(unsigned reg, int emul_log2) { return reg % group_regs(emul_log2) == 0; }
+
+bool overlaps(unsigned a, unsigned a_regs, unsigned b, unsigned b_regs) {
+  return a < b + b_regs && b < a + a_regs;
+}
+
+// Overlap of a destination and a source of different EEW, as RVV allows it
+bool legal_overlap(unsigned dst, int dst_emul, unsigned dst_eew, unsigned src, int src_emul,
+                   unsigned src_eew) {
+  unsigned dst_regs = group_regs(dst_emul);
+  unsigned src_regs = group_regs(src_emul);
+  if (!overlaps(dst, dst_regs, src, src_regs)) return true;
+  if (dst_eew == src_eew) return dst == src && dst_regs == src_regs;
+  if (dst_eew < src_eew) return dst == src;
+  return src_emul >= 0 && src + src_regs == dst + dst_regs;
+}
+
+struct VType {
+  bool ok;
+  unsigned sew;
+  int lmul_log2;
+  unsigned vlmax;
+};
+
+VType decode_vtype(uint8_t vtype, bool vill, unsigned vlen) {
+  VType t{false, 8, 0, 0};
+  unsigned vsew = (vtype >> 3) & 7;
+  unsigned vlmul = vtype & 7;
+  if (vill || vsew > 3 || vlmul == 4) return t;
+  t.sew = 8u << vsew;
+  t.lmul_log2 = vlmul < 4 ? static_cast<int>(vlmul) : static_cast<int>(vlmul) - 8;
+  if (t.lmul_log2 < 0 && t.sew > (64u >> -t.lmul_log2)) return t;
+  unsigned per_reg = vlen / t.sew;
+  t.vlmax = t.lmul_log2 >= 0 ? per_reg << t.lmul_log2 : per_reg >> -t.lmul_log2;
+  t.ok = true;
+  return t;
+}
+
+Response done_response() { return Response{RESP_DONE, 0, 0, 0, 0, false}; }
+
+}  // namespace
+
+// SV39
+Sv39::Sv39(PhysMem& mem) : mem_(mem) {}
+
+void Sv39::set_satp(uint64_t satp) { satp_ = satp; }
+
+void Sv39::set_mode(unsigned priv, bool sum, bool mxr) {
+  priv_ = priv;
+  sum_ = sum;
+  mxr_ = mxr;
+}
+
+Walk Sv39::walk(uint64_t vpn, bool store) const {
+  Walk result{false, 0, 0, false, false, WALK_OK};
+  vpn &= (1ull << 27) - 1;
+
+  // identity in M mode or with Bare translation
+  if (priv_ == 3 || (satp_ >> 60) == 0) {
+    if (!mem_.accessible(vpn << 12)) {
+      result.fault = WALK_ACCESS;
+      return result;
+    }
+    result.ok = true;
+    result.ppn = vpn;
+    result.readable = true;
+    result.writable = true;
+    return result;
+  }
+
+  uint64_t table = (satp_ & ((1ull << 44) - 1)) << 12;
+  for (int level = 2; level >= 0; --level) {
+    uint64_t entry_address = table + ((vpn >> (9 * level)) & 511) * 8;
+    if (!mem_.accessible(entry_address)) {
+      result.fault = WALK_ACCESS;
+      return result;
+    }
+    uint64_t pte = 0;
+    for (unsigned byte = 0; byte < 8; ++byte) {
+      pte |= static_cast<uint64_t>(mem_.read8(entry_address + byte)) << (8 * byte);
+    }
+    bool valid = pte & 0x01;
+    bool read = pte & 0x02;
+    bool write = pte & 0x04;
+    bool execute = pte & 0x08;
+    bool user = pte & 0x10;
+    bool accessed = pte & 0x40;
+    bool dirty = pte & 0x80;
+    uint64_t ppn = (pte >> 10) & ((1ull << 44) - 1);
+
+    if (!valid || (!read && write) || (pte >> 54) != 0) {
+      result.fault = WALK_PAGE;
+      return result;
+    }
+
+    // pointer to the next level
+    if (!read && !execute) {
+      if (user || accessed || dirty || level == 0) {
+        result.fault = WALK_PAGE;
+        return result;
+      }
+      table = ppn << 12;
+      continue;
+    }
+
+    // leaf
+    uint64_t low_mask = (1ull << (9 * level)) - 1;
+    bool privilege_ok = priv_ == 0 ? user : (!user || sum_);
+    if ((ppn & low_mask) != 0 || !privilege_ok || !accessed || (store && write && !dirty)) {
+      result.fault = WALK_PAGE;
+      return result;
+    }
+    uint64_t page = (ppn & ~low_mask) | (vpn & low_mask);
+    if (!mem_.accessible(page << 12)) {
+      result.fault = WALK_ACCESS;
+      return result;
+    }
+    result.ok = true;
+    result.ppn = ppn;
+    result.size = static_cast<unsigned>(level);
+    result.readable = read || (execute && mxr_);
+    result.writable = write && dirty;
+    return result;
+  }
+  result.fault = WALK_PAGE;
+  return result;
+}
+
+// DECODE
+enum class Kind {
+  kBinary,       // vd = f(vs2, op1) at SEW
+  kMulAdd,       // vd = f(vs2, op1, vd) at SEW
+  kMerge,        // vmerge and vmv.v
+  kCarry,        // vadc, vsbc
+  kCarryOut,     // vmadc, vmsbc
+  kCompare,      // mask result
+  kWiden,        // 2*SEW result from SEW sources
+  kWidenWide,    // 2*SEW result from a 2*SEW vs2
+  kWidenMulAdd,  // 2*SEW accumulate
+  kNarrow,       // SEW result from a 2*SEW vs2
+  kExtend,       // vzext, vsext
+  kReduce,
+  kWidenReduce,
+  kMaskLogic,
+  kMaskSet,      // vmsbf, vmsif, vmsof
+  kIota,
+  kId,
+  kPopCount,
+  kFirst,
+  kMoveToScalar,
+  kMoveFromScalar,
+  kSlideUp,
+  kSlideDown,
+  kSlide1Up,
+  kSlide1Down,
+  kGather,
+  kGatherEi16,
+  kCompress,
+  kWholeMove,
+};
+
+enum class Alu {
+  kNone, kAdd, kSub, kRsub, kAnd, kOr, kXor, kSll, kSrl, kSra,
+  kMinu, kMin, kMaxu, kMax,
+  kSaddu, kSadd, kSsubu, kSsub, kAaddu, kAadd, kAsubu, kAsub, kSsrl, kSsra, kSmul,
+  kMul, kMulh, kMulhu, kMulhsu, kDivu, kDiv, kRemu, kRem,
+  kMacc, kNmsac, kMadd, kNmsub,
+  kWaddu, kWadd, kWsubu, kWsub, kWmulu, kWmul, kWmulsu,
+  kWmaccu, kWmacc, kWmaccsu, kWmaccus,
+  kNsrl, kNsra, kNclipu, kNclip,
+  kSeq, kSne, kSltu, kSlt, kSleu, kSle, kSgtu, kSgt,
+  kAdc, kSbc,
+  kRedsum, kRedand, kRedor, kRedxor, kRedminu, kRedmin, kRedmaxu, kRedmax,
+  kMandn, kMand, kMor, kMxor, kMorn, kMnand, kMnor, kMxnor,
+  kSbf, kSif, kSof,
+};
+
+enum class Form { kVector, kScalar, kImmediate };
+
+struct Model::Decoded {
+  Kind kind;
+  Alu alu;
+  Form form;
+  bool implemented;  // listed as implemented by the unit
+  bool signed_imm;   // simm5 rather than uimm5
+  unsigned extend_factor;
+  bool extend_signed;
+};
+
+namespace {
+
+struct Entry {
+  unsigned funct3;
+  unsigned funct6;
+  Kind kind;
+  Alu alu;
+  bool implemented;
+};
+
+// Arithmetic encodings by funct3 and funct6. Forms not listed are reserved.
+const Entry kTable[] = {
+    // add, subtract, logic, shifts, min and max
+    {OPIVV, 0x00, Kind::kBinary, Alu::kAdd, true},
+    {OPIVX, 0x00, Kind::kBinary, Alu::kAdd, true},
+    {OPIVI, 0x00, Kind::kBinary, Alu::kAdd, true},
+    {OPIVV, 0x02, Kind::kBinary, Alu::kSub, true},
+    {OPIVX, 0x02, Kind::kBinary, Alu::kSub, true},
+    {OPIVX, 0x03, Kind::kBinary, Alu::kRsub, true},
+    {OPIVI, 0x03, Kind::kBinary, Alu::kRsub, true},
+    {OPIVV, 0x04, Kind::kBinary, Alu::kMinu, true},
+    {OPIVX, 0x04, Kind::kBinary, Alu::kMinu, true},
+    {OPIVV, 0x05, Kind::kBinary, Alu::kMin, true},
+    {OPIVX, 0x05, Kind::kBinary, Alu::kMin, true},
+    {OPIVV, 0x06, Kind::kBinary, Alu::kMaxu, true},
+    {OPIVX, 0x06, Kind::kBinary, Alu::kMaxu, true},
+    {OPIVV, 0x07, Kind::kBinary, Alu::kMax, true},
+    {OPIVX, 0x07, Kind::kBinary, Alu::kMax, true},
+    {OPIVV, 0x09, Kind::kBinary, Alu::kAnd, true},
+    {OPIVX, 0x09, Kind::kBinary, Alu::kAnd, true},
+    {OPIVI, 0x09, Kind::kBinary, Alu::kAnd, true},
+    {OPIVV, 0x0a, Kind::kBinary, Alu::kOr, true},
+    {OPIVX, 0x0a, Kind::kBinary, Alu::kOr, true},
+    {OPIVI, 0x0a, Kind::kBinary, Alu::kOr, true},
+    {OPIVV, 0x0b, Kind::kBinary, Alu::kXor, true},
+    {OPIVX, 0x0b, Kind::kBinary, Alu::kXor, true},
+    {OPIVI, 0x0b, Kind::kBinary, Alu::kXor, true},
+    {OPIVV, 0x25, Kind::kBinary, Alu::kSll, true},
+    {OPIVX, 0x25, Kind::kBinary, Alu::kSll, true},
+    {OPIVI, 0x25, Kind::kBinary, Alu::kSll, true},
+    {OPIVV, 0x28, Kind::kBinary, Alu::kSrl, true},
+    {OPIVX, 0x28, Kind::kBinary, Alu::kSrl, true},
+    {OPIVI, 0x28, Kind::kBinary, Alu::kSrl, true},
+    {OPIVV, 0x29, Kind::kBinary, Alu::kSra, true},
+    {OPIVX, 0x29, Kind::kBinary, Alu::kSra, true},
+    {OPIVI, 0x29, Kind::kBinary, Alu::kSra, true},
+
+    // merge and move
+    {OPIVV, 0x17, Kind::kMerge, Alu::kNone, true},
+    {OPIVX, 0x17, Kind::kMerge, Alu::kNone, true},
+    {OPIVI, 0x17, Kind::kMerge, Alu::kNone, true},
+    {OPMVV, 0x10, Kind::kMoveToScalar, Alu::kNone, true},
+
+    // permutations
+    {OPIVV, 0x0c, Kind::kGather, Alu::kNone, false},
+    {OPIVX, 0x0c, Kind::kGather, Alu::kNone, false},
+    {OPIVI, 0x0c, Kind::kGather, Alu::kNone, false},
+    {OPIVV, 0x0e, Kind::kGatherEi16, Alu::kNone, false},
+    {OPIVX, 0x0e, Kind::kSlideUp, Alu::kNone, false},
+    {OPIVI, 0x0e, Kind::kSlideUp, Alu::kNone, false},
+    {OPIVX, 0x0f, Kind::kSlideDown, Alu::kNone, false},
+    {OPIVI, 0x0f, Kind::kSlideDown, Alu::kNone, false},
+    {OPMVX, 0x0e, Kind::kSlide1Up, Alu::kNone, false},
+    {OPMVX, 0x0f, Kind::kSlide1Down, Alu::kNone, false},
+    {OPMVV, 0x17, Kind::kCompress, Alu::kNone, false},
+    {OPMVX, 0x10, Kind::kMoveFromScalar, Alu::kNone, false},
+    {OPIVI, 0x27, Kind::kWholeMove, Alu::kNone, false},
+
+    // carry
+    {OPIVV, 0x10, Kind::kCarry, Alu::kAdc, false},
+    {OPIVX, 0x10, Kind::kCarry, Alu::kAdc, false},
+    {OPIVI, 0x10, Kind::kCarry, Alu::kAdc, false},
+    {OPIVV, 0x11, Kind::kCarryOut, Alu::kAdc, false},
+    {OPIVX, 0x11, Kind::kCarryOut, Alu::kAdc, false},
+    {OPIVI, 0x11, Kind::kCarryOut, Alu::kAdc, false},
+    {OPIVV, 0x12, Kind::kCarry, Alu::kSbc, false},
+    {OPIVX, 0x12, Kind::kCarry, Alu::kSbc, false},
+    {OPIVV, 0x13, Kind::kCarryOut, Alu::kSbc, false},
+    {OPIVX, 0x13, Kind::kCarryOut, Alu::kSbc, false},
+
+    // compares
+    {OPIVV, 0x18, Kind::kCompare, Alu::kSeq, false},
+    {OPIVX, 0x18, Kind::kCompare, Alu::kSeq, false},
+    {OPIVI, 0x18, Kind::kCompare, Alu::kSeq, false},
+    {OPIVV, 0x19, Kind::kCompare, Alu::kSne, false},
+    {OPIVX, 0x19, Kind::kCompare, Alu::kSne, false},
+    {OPIVI, 0x19, Kind::kCompare, Alu::kSne, false},
+    {OPIVV, 0x1a, Kind::kCompare, Alu::kSltu, false},
+    {OPIVX, 0x1a, Kind::kCompare, Alu::kSltu, false},
+    {OPIVV, 0x1b, Kind::kCompare, Alu::kSlt, false},
+    {OPIVX, 0x1b, Kind::kCompare, Alu::kSlt, false},
+    {OPIVV, 0x1c, Kind::kCompare, Alu::kSleu, false},
+    {OPIVX, 0x1c, Kind::kCompare, Alu::kSleu, false},
+    {OPIVI, 0x1c, Kind::kCompare, Alu::kSleu, false},
+    {OPIVV, 0x1d, Kind::kCompare, Alu::kSle, false},
+    {OPIVX, 0x1d, Kind::kCompare, Alu::kSle, false},
+    {OPIVI, 0x1d, Kind::kCompare, Alu::kSle, false},
+    {OPIVX, 0x1e, Kind::kCompare, Alu::kSgtu, false},
+    {OPIVI, 0x1e, Kind::kCompare, Alu::kSgtu, false},
+    {OPIVX, 0x1f, Kind::kCompare, Alu::kSgt, false},
+    {OPIVI, 0x1f, Kind::kCompare, Alu::kSgt, false},
+
+    // fixed point
+    {OPIVV, 0x20, Kind::kBinary, Alu::kSaddu, false},
+    {OPIVX, 0x20, Kind::kBinary, Alu::kSaddu, false},
+    {OPIVI, 0x20, Kind::kBinary, Alu::kSaddu, false},
+    {OPIVV, 0x21, Kind::kBinary, Alu::kSadd, false},
+    {OPIVX, 0x21, Kind::kBinary, Alu::kSadd, false},
+    {OPIVI, 0x21, Kind::kBinary, Alu::kSadd, false},
+    {OPIVV, 0x22, Kind::kBinary, Alu::kSsubu, false},
+    {OPIVX, 0x22, Kind::kBinary, Alu::kSsubu, false},
+    {OPIVV, 0x23, Kind::kBinary, Alu::kSsub, false},
+    {OPIVX, 0x23, Kind::kBinary, Alu::kSsub, false},
+    {OPIVV, 0x27, Kind::kBinary, Alu::kSmul, false},
+    {OPIVX, 0x27, Kind::kBinary, Alu::kSmul, false},
+    {OPIVV, 0x2a, Kind::kBinary, Alu::kSsrl, false},
+    {OPIVX, 0x2a, Kind::kBinary, Alu::kSsrl, false},
+    {OPIVI, 0x2a, Kind::kBinary, Alu::kSsrl, false},
+    {OPIVV, 0x2b, Kind::kBinary, Alu::kSsra, false},
+    {OPIVX, 0x2b, Kind::kBinary, Alu::kSsra, false},
+    {OPIVI, 0x2b, Kind::kBinary, Alu::kSsra, false},
+    {OPMVV, 0x08, Kind::kBinary, Alu::kAaddu, false},
+    {OPMVX, 0x08, Kind::kBinary, Alu::kAaddu, false},
+    {OPMVV, 0x09, Kind::kBinary, Alu::kAadd, false},
+    {OPMVX, 0x09, Kind::kBinary, Alu::kAadd, false},
+    {OPMVV, 0x0a, Kind::kBinary, Alu::kAsubu, false},
+    {OPMVX, 0x0a, Kind::kBinary, Alu::kAsubu, false},
+    {OPMVV, 0x0b, Kind::kBinary, Alu::kAsub, false},
+    {OPMVX, 0x0b, Kind::kBinary, Alu::kAsub, false},
+
+    // narrowing
+    {OPIVV, 0x2c, Kind::kNarrow, Alu::kNsrl, false},
+    {OPIVX, 0x2c, Kind::kNarrow, Alu::kNsrl, false},
+    {OPIVI, 0x2c, Kind::kNarrow, Alu::kNsrl, false},
+    {OPIVV, 0x2d, Kind::kNarrow, Alu::kNsra, false},
+    {OPIVX, 0x2d, Kind::kNarrow, Alu::kNsra, false},
+    {OPIVI, 0x2d, Kind::kNarrow, Alu::kNsra, false},
+    {OPIVV, 0x2e, Kind::kNarrow, Alu::kNclipu, false},
+    {OPIVX, 0x2e, Kind::kNarrow, Alu::kNclipu, false},
+    {OPIVI, 0x2e, Kind::kNarrow, Alu::kNclipu, false},
+    {OPIVV, 0x2f, Kind::kNarrow, Alu::kNclip, false},
+    {OPIVX, 0x2f, Kind::kNarrow, Alu::kNclip, false},
+    {OPIVI, 0x2f, Kind::kNarrow, Alu::kNclip, false},
+
+    // reductions
+    {OPIVV, 0x30, Kind::kWidenReduce, Alu::kWaddu, false},
+    {OPIVV, 0x31, Kind::kWidenReduce, Alu::kWadd, false},
+    {OPMVV, 0x00, Kind::kReduce, Alu::kRedsum, false},
+    {OPMVV, 0x01, Kind::kReduce, Alu::kRedand, false},
+    {OPMVV, 0x02, Kind::kReduce, Alu::kRedor, false},
+    {OPMVV, 0x03, Kind::kReduce, Alu::kRedxor, false},
+    {OPMVV, 0x04, Kind::kReduce, Alu::kRedminu, false},
+    {OPMVV, 0x05, Kind::kReduce, Alu::kRedmin, false},
+    {OPMVV, 0x06, Kind::kReduce, Alu::kRedmaxu, false},
+    {OPMVV, 0x07, Kind::kReduce, Alu::kRedmax, false},
+
+    // mask unit
+    {OPMVV, 0x12, Kind::kExtend, Alu::kNone, false},
+    {OPMVV, 0x14, Kind::kMaskSet, Alu::kNone, false},
+    {OPMVV, 0x18, Kind::kMaskLogic, Alu::kMandn, false},
+    {OPMVV, 0x19, Kind::kMaskLogic, Alu::kMand, false},
+    {OPMVV, 0x1a, Kind::kMaskLogic, Alu::kMor, false},
+    {OPMVV, 0x1b, Kind::kMaskLogic, Alu::kMxor, false},
+    {OPMVV, 0x1c, Kind::kMaskLogic, Alu::kMorn, false},
+    {OPMVV, 0x1d, Kind::kMaskLogic, Alu::kMnand, false},
+    {OPMVV, 0x1e, Kind::kMaskLogic, Alu::kMnor, false},
+    {OPMVV, 0x1f, Kind::kMaskLogic, Alu::kMxnor, false},
+
+    // multiply and divide
+    {OPMVV, 0x20, Kind::kBinary, Alu::kDivu, false},
+    {OPMVX, 0x20, Kind::kBinary, Alu::kDivu, false},
+    {OPMVV, 0x21, Kind::kBinary, Alu::kDiv, false},
+    {OPMVX, 0x21, Kind::kBinary, Alu::kDiv, false},
+    {OPMVV, 0x22, Kind::kBinary, Alu::kRemu, false},
+    {OPMVX, 0x22, Kind::kBinary, Alu::kRemu, false},
+    {OPMVV, 0x23, Kind::kBinary, Alu::kRem, false},
+    {OPMVX, 0x23, Kind::kBinary, Alu::kRem, false},
+    {OPMVV, 0x24, Kind::kBinary, Alu::kMulhu, false},
+    {OPMVX, 0x24, Kind::kBinary, Alu::kMulhu, false},
+    {OPMVV, 0x25, Kind::kBinary, Alu::kMul, false},
+    {OPMVX, 0x25, Kind::kBinary, Alu::kMul, false},
+    {OPMVV, 0x26, Kind::kBinary, Alu::kMulhsu, false},
+    {OPMVX, 0x26, Kind::kBinary, Alu::kMulhsu, false},
+    {OPMVV, 0x27, Kind::kBinary, Alu::kMulh, false},
+    {OPMVX, 0x27, Kind::kBinary, Alu::kMulh, false},
+    {OPMVV, 0x29, Kind::kMulAdd, Alu::kMadd, false},
+    {OPMVX, 0x29, Kind::kMulAdd, Alu::kMadd, false},
+    {OPMVV, 0x2b, Kind::kMulAdd, Alu::kNmsub, false},
+    {OPMVX, 0x2b, Kind::kMulAdd, Alu::kNmsub, false},
+    {OPMVV, 0x2d, Kind::kMulAdd, Alu::kMacc, false},
+    {OPMVX, 0x2d, Kind::kMulAdd, Alu::kMacc, false},
+    {OPMVV, 0x2f, Kind::kMulAdd, Alu::kNmsac, false},
+    {OPMVX, 0x2f, Kind::kMulAdd, Alu::kNmsac, false},
+
+    // widening
+    {OPMVV, 0x30, Kind::kWiden, Alu::kWaddu, false},
+    {OPMVX, 0x30, Kind::kWiden, Alu::kWaddu, false},
+    {OPMVV, 0x31, Kind::kWiden, Alu::kWadd, false},
+    {OPMVX, 0x31, Kind::kWiden, Alu::kWadd, false},
+    {OPMVV, 0x32, Kind::kWiden, Alu::kWsubu, false},
+    {OPMVX, 0x32, Kind::kWiden, Alu::kWsubu, false},
+    {OPMVV, 0x33, Kind::kWiden, Alu::kWsub, false},
+    {OPMVX, 0x33, Kind::kWiden, Alu::kWsub, false},
+    {OPMVV, 0x34, Kind::kWidenWide, Alu::kWaddu, false},
+    {OPMVX, 0x34, Kind::kWidenWide, Alu::kWaddu, false},
+    {OPMVV, 0x35, Kind::kWidenWide, Alu::kWadd, false},
+    {OPMVX, 0x35, Kind::kWidenWide, Alu::kWadd, false},
+    {OPMVV, 0x36, Kind::kWidenWide, Alu::kWsubu, false},
+    {OPMVX, 0x36, Kind::kWidenWide, Alu::kWsubu, false},
+    {OPMVV, 0x37, Kind::kWidenWide, Alu::kWsub, false},
+    {OPMVX, 0x37, Kind::kWidenWide, Alu::kWsub, false},
+    {OPMVV, 0x38, Kind::kWiden, Alu::kWmulu, false},
+    {OPMVX, 0x38, Kind::kWiden, Alu::kWmulu, false},
+    {OPMVV, 0x3a, Kind::kWiden, Alu::kWmulsu, false},
+    {OPMVX, 0x3a, Kind::kWiden, Alu::kWmulsu, false},
+    {OPMVV, 0x3b, Kind::kWiden, Alu::kWmul, false},
+    {OPMVX, 0x3b, Kind::kWiden, Alu::kWmul, false},
+    {OPMVV, 0x3c, Kind::kWidenMulAdd, Alu::kWmaccu, false},
+    {OPMVX, 0x3c, Kind::kWidenMulAdd, Alu::kWmaccu, false},
+    {OPMVV, 0x3d, Kind::kWidenMulAdd, Alu::kWmacc, false},
+    {OPMVX, 0x3d, Kind::kWidenMulAdd, Alu::kWmacc, false},
+    {OPMVX, 0x3e, Kind::kWidenMulAdd, Alu::kWmaccus, false},
+    {OPMVV, 0x3f, Kind::kWidenMulAdd, Alu::kWmaccsu, false},
+    {OPMVX, 0x3f, Kind::kWidenMulAdd, Alu::kWmaccsu, false},
+};
+
+bool uses_unsigned_immediate(Alu alu, Kind kind) {
+  switch (alu) {
+    case Alu::kSll:
+    case Alu::kSrl:
+    case Alu::kSra:
+    case Alu::kSsrl:
+    case Alu::kSsra:
+    case Alu::kNsrl:
+    case Alu::kNsra:
+    case Alu::kNclipu:
+    case Alu::kNclip:
+      return true;
+    default:
+      return kind == Kind::kGather || kind == Kind::kSlideUp || kind == Kind::kSlideDown;
+  }
+}
+
+// Single-width element operation at SEW
+uint64_t binary_op(Alu alu, uint64_t a, uint64_t b, unsigned sew, unsigned vxrm, bool& sat) {
+  uint64_t mask = width_mask(sew);
+  a &= mask;
+  b &= mask;
+  int64_t sa = sign_extend(a, sew);
+  int64_t sb = sign_extend(b, sew);
+  unsigned shift = static_cast<unsigned>(b & (sew - 1));
+  switch (alu) {
+    case Alu::kAdd: return (a + b) & mask;
+    case Alu::kSub: return (a - b) & mask;
+    case Alu::kRsub: return (b - a) & mask;
+    case Alu::kAnd: return a & b;
+    case Alu::kOr: return a | b;
+    case Alu::kXor: return a ^ b;
+    case Alu::kSll: return (a << shift) & mask;
+    case Alu::kSrl: return a >> shift;
+    case Alu::kSra: return static_cast<uint64_t>(sa >> shift) & mask;
+    case Alu::kMinu: return std::min(a, b);
+    case Alu::kMin: return static_cast<uint64_t>(std::min(sa, sb)) & mask;
+    case Alu::kMaxu: return std::max(a, b);
+    case Alu::kMax: return static_cast<uint64_t>(std::max(sa, sb)) & mask;
+    case Alu::kSaddu:
+      return static_cast<uint64_t>(clamp_unsigned(static_cast<u128>(a) + b, sew, sat));
+    case Alu::kSadd:
+      return static_cast<uint64_t>(clamp_signed(static_cast<s128>(sa) + sb, sew, sat)) & mask;
+    case Alu::kSsubu:
+      if (b > a) {
+        sat = true;
+        return 0;
+      }
+      return a - b;
+    case Alu::kSsub:
+      return static_cast<uint64_t>(clamp_signed(static_cast<s128>(sa) - sb, sew, sat)) & mask;
+    case Alu::kAaddu: return round_shift_unsigned(static_cast<u128>(a) + b, 1, vxrm) & mask;
+    case Alu::kAadd:
+      return static_cast<uint64_t>(round_shift_signed(static_cast<s128>(sa) + sb, 1, vxrm)) & mask;
+    case Alu::kAsubu:
+      return static_cast<uint64_t>(
+                 round_shift_signed(static_cast<s128>(a) - static_cast<s128>(b), 1, vxrm)) &
+             mask;
+    case Alu::kAsub:
+      return static_cast<uint64_t>(round_shift_signed(static_cast<s128>(sa) - sb, 1, vxrm)) & mask;
+    case Alu::kSsrl: return round_shift_unsigned(a, shift, vxrm) & mask;
+    case Alu::kSsra: return static_cast<uint64_t>(round_shift_signed(sa, shift, vxrm)) & mask;
+    case Alu::kSmul: {
+      s128 product = round_shift_signed(static_cast<s128>(sa) * sb, sew - 1, vxrm);
+      return static_cast<uint64_t>(clamp_signed(product, sew, sat)) & mask;
+    }
+    case Alu::kMul: return (a * b) & mask;
+    case Alu::kMulh:
+      return static_cast<uint64_t>((static_cast<s128>(sa) * sb) >> sew) & mask;
+    case Alu::kMulhu:
+      return static_cast<uint64_t>((static_cast<u128>(a) * b) >> sew) & mask;
+    case Alu::kMulhsu:
+      return static_cast<uint64_t>((static_cast<s128>(sa) * static_cast<s128>(b)) >> sew) & mask;
+    case Alu::kDivu: return b == 0 ? mask : a / b;
+    case Alu::kRemu: return b == 0 ? a : a % b;
+    case Alu::kDiv:
+      if (b == 0) return mask;
+      if (sa == signed_min(sew) && sb == -1) return a;
+      return static_cast<uint64_t>(sa / sb) & mask;
+    case Alu::kRem:
+      if (b == 0) return a;
+      if (sa == signed_min(sew) && sb == -1) return 0;
+      return static_cast<uint64_t>(sa % sb) & mask;
+    default: return 0;
+  }
+}
+
+bool compare_op(Alu alu, uint64_t a, uint64_t b, unsigned sew) {
+  uint64_t mask = width_mask(sew);
+  a &= mask;
+  b &= mask;
+  int64_t sa = sign_extend(a, sew);
+  int64_t sb = sign_extend(b, sew);
+  switch (alu) {
+    case Alu::kSeq: return a == b;
+    case Alu::kSne: return a != b;
+    case Alu::kSltu: return a < b;
+    case Alu::kSlt: return sa < sb;
+    case Alu::kSleu: return a <= b;
+    case Alu::kSle: return sa <= sb;
+    case Alu::kSgtu: return a > b;
+    case Alu::kSgt: return sa > sb;
+    default: return false;
+  }
+}
+
+}  // namespace
+
+// MODEL
+Model::Model(const Config& cfg, PhysMem& mem, const Sv39& mmu)
+    : vlen_(cfg.vlen), vlenb_(cfg.vlen / 8), mem_(mem), mmu_(mmu) {
+  reset();
+}
+
+void Model::reset() { regs_.assign(32u * vlenb_, 0); }
+
+const uint8_t* Model::vreg(unsigned r) const { return &regs_[(r & 31) * vlenb_]; }
+
+void Model::set_vreg(unsigned r, const uint8_t* bytes) {
+  std::memcpy(&regs_[(r & 31) * vlenb_], bytes, vlenb_);
+}
+
+Response Model::illegal(const Dispatch& d) const {
+  Response r = done_response();
+  r.kind = RESP_TRAP;
+  r.cause = CAUSE_ILLEGAL_INSN;
+  r.vstart = d.vstart;
+  r.tval = d.insn;
+  return r;
+}
+
+Response Model::execute(const Dispatch& d) {
+  uint32_t opcode = d.insn & 0x7f;
+  if (opcode == kOpcodeLoadFp || opcode == kOpcodeStoreFp) return exec_memory(d);
+  if (opcode == kOpcodeVector) return exec_vector(d);
+  return illegal(d);
+}
+
+// Element accessors on a register file image
+namespace {
+
+uint64_t read_element(const std::vector<uint8_t>& file, unsigned vlenb, unsigned reg, unsigned eew,
+                      uint64_t index) {
+  unsigned bytes = eew / 8;
+  uint64_t offset = reg * static_cast<uint64_t>(vlenb) + index * bytes;
+  uint64_t value = 0;
+  for (unsigned byte = 0; byte < bytes; ++byte) {
+    value |= static_cast<uint64_t>(file[(offset + byte) % file.size()]) << (8 * byte);
+  }
+  return value;
+}
+
+void write_element(std::vector<uint8_t>& file, unsigned vlenb, unsigned reg, unsigned eew,
+                   uint64_t index, uint64_t value) {
+  unsigned bytes = eew / 8;
+  uint64_t offset = reg * static_cast<uint64_t>(vlenb) + index * bytes;
+  for (unsigned byte = 0; byte < bytes; ++byte) {
+    file[(offset + byte) % file.size()] = static_cast<uint8_t>(value >> (8 * byte));
+  }
+}
+
+bool read_bit(const std::vector<uint8_t>& file, unsigned vlenb, unsigned reg, uint64_t index) {
+  return (file[reg * vlenb + index / 8] >> (index % 8)) & 1;
+}
+
+void write_bit(std::vector<uint8_t>& file, unsigned vlenb, unsigned reg, uint64_t index, bool v) {
+  uint8_t& byte = file[reg * vlenb + index / 8];
+  byte = static_cast<uint8_t>((byte & ~(1u << (index % 8))) | (static_cast<unsigned>(v) << (index % 8)));
+}
+
+}  // namespace
+
+// MEMORY INSTRUCTIONS
+Response Model::exec_memory(const Dispatch& d) {
+  const uint32_t insn = d.insn;
+  const bool store = (insn & 0x7f) == kOpcodeStoreFp;
+  const unsigned width = field(insn, 14, 12);
+  const unsigned fields = field(insn, 31, 29) + 1;
+  const bool mew = field(insn, 28, 28);
+  const unsigned mop = field(insn, 27, 26);
+  const bool unmasked = field(insn, 25, 25);
+  const unsigned umop = field(insn, 24, 20);
+  const unsigned vs2 = umop;
+  const unsigned vd = field(insn, 11, 7);
+
+  unsigned eew = 0;
+  switch (width) {
+    case 0: eew = 8; break;
+    case 5: eew = 16; break;
+    case 6: eew = 32; break;
+    case 7: eew = 64; break;
+    default: return illegal(d);
+  }
+  if (mew) return illegal(d);
+
+  const bool indexed = mop == 1 || mop == 3;
+  const bool strided = mop == 2;
+  const bool whole = mop == 0 && umop == 8;
+  const bool mask_access = mop == 0 && umop == 0xb;
+  const bool first_only = mop == 0 && umop == 0x10;
+
+  // implemented list
+  if (!full_isa_ && !(mop == 0 && umop == 0 && fields == 1)) return illegal(d);
+  if (mop == 0 && umop != 0 && !whole && !mask_access && !(first_only && !store)) {
+    return illegal(d);
+  }
+
+  VType vt = decode_vtype(d.vtype, d.vill, vlen_);
+  unsigned data_eew = eew;
+  int emul = 0;
+  uint64_t evl = d.vl;
+  unsigned index_eew = 0;
+  int index_emul = 0;
+
+  if (whole) {
+    if (!unmasked || (fields & (fields - 1)) != 0) return illegal(d);
+    if (store && eew != 8) return illegal(d);
+    emul = log2_of(fields);
+    if (!aligned(vd, emul)) return illegal(d);
+    evl = static_cast<uint64_t>(fields) * vlenb_ / (eew / 8);
+  } else {
+    if (!vt.ok || d.vl > vt.vlmax) return illegal(d);
+    if (mask_access) {
+      if (eew != 8 || !unmasked || fields != 1) return illegal(d);
+      evl = (d.vl + 7) / 8;
+      emul = 0;
+    } else {
+      if (indexed) {
+        data_eew = vt.sew;
+        index_eew = eew;
+        index_emul = log2_of(index_eew) - log2_of(vt.sew) + vt.lmul_log2;
+        if (index_emul < -3 || index_emul > 3) return illegal(d);
+        if (!aligned(vs2, index_emul)) return illegal(d);
+        emul = vt.lmul_log2;
+      } else {
+        emul = log2_of(eew) - log2_of(vt.sew) + vt.lmul_log2;
+        if (emul < -3 || emul > 3) return illegal(d);
+      }
+      if (!aligned(vd, emul)) return illegal(d);
+      if (fields * group_regs(emul) > 8 || vd + fields * group_regs(emul) > 32) {
+        return illegal(d);
+      }
+      if (!store && !unmasked && vd == 0) return illegal(d);
+      if (indexed && !store) {
+        unsigned data_regs = fields * group_regs(emul);
+        if (fields > 1) {
+          if (overlaps(vd, data_regs, vs2, group_regs(index_emul))) return illegal(d);
+        } else if (!legal_overlap(vd, emul, data_eew, vs2, index_emul, index_eew)) {
+          return illegal(d);
+        }
+      }
+    }
+  }
+
+  // ELEMENT LOOP
+  const std::vector<uint8_t> source = regs_;
+  const unsigned field_regs = group_regs(emul);
+  const unsigned bytes = data_eew / 8;
+  const unsigned loop_fields = whole ? 1 : fields;
+  for (uint64_t element = d.vstart; element < evl; ++element) {
+    if (!unmasked && !read_bit(source, vlenb_, 0, element)) continue;
+    for (unsigned f = 0; f < loop_fields; ++f) {
+      uint64_t address = d.rs1;
+      if (indexed) {
+        uint64_t offset = read_element(source, vlenb_, vs2, index_eew, element);
+        address += offset + static_cast<uint64_t>(f) * bytes;
+      } else if (strided) {
+        address += element * d.rs2 + static_cast<uint64_t>(f) * bytes;
+      } else if (whole) {
+        address += element * bytes;
+      } else {
+        address += (element * fields + f) * bytes;
+      }
+
+      // translate each page part
+      uint64_t physical[2] = {0, 0};
+      uint64_t part_start[2] = {address, 0};
+      unsigned parts = 1;
+      uint64_t page_end = (address | 0xfff) + 1;
+      if (address + bytes > page_end && page_end != 0) {
+        parts = 2;
+        part_start[1] = page_end;
+      }
+      for (unsigned part = 0; part < parts; ++part) {
+        uint64_t va = part_start[part];
+        unsigned fault = WALK_OK;
+        int64_t upper = static_cast<int64_t>(va) >> 38;
+        if (upper != 0 && upper != -1) {
+          fault = WALK_PAGE;
+        } else {
+          Walk w = mmu_.walk((va >> 12) & ((1ull << 27) - 1), store);
+          if (!w.ok) {
+            fault = w.fault == WALK_ACCESS ? WALK_ACCESS : WALK_PAGE;
+          } else if (store ? !w.writable : !w.readable) {
+            fault = WALK_PAGE;
+          } else {
+            unsigned low_bits = 12 + 9 * w.size;
+            uint64_t low_mask = (1ull << low_bits) - 1;
+            physical[part] = ((w.ppn << 12) & ~low_mask) | (va & low_mask);
+          }
+        }
+        if (fault != WALK_OK) {
+          if (first_only && element > 0) {
+            Response r = done_response();
+            r.kind = RESP_VL;
+            r.data = element;
+            return r;
+          }
+          Response r = done_response();
+          r.kind = RESP_TRAP;
+          if (fault == WALK_ACCESS) {
+            r.cause = store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+          } else {
+            r.cause = store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+          }
+          r.vstart = static_cast<uint32_t>(element);
+          r.tval = va;
+          return r;
+        }
+      }
+
+      // perform
+      unsigned reg = vd + f * field_regs;
+      for (unsigned byte = 0; byte < bytes; ++byte) {
+        uint64_t va = address + byte;
+        unsigned part = (parts == 2 && va >= part_start[1]) ? 1 : 0;
+        uint64_t pa = physical[part] + (va - part_start[part]);
+        uint64_t reg_offset = reg * static_cast<uint64_t>(vlenb_) + element * bytes + byte;
+        if (store) {
+          mem_.write8(pa, source[reg_offset % source.size()]);
+        } else {
+          regs_[reg_offset % regs_.size()] = mem_.read8(pa);
+        }
+      }
+    }
+  }
+  return done_response();
+}
+
+// ARITHMETIC INSTRUCTIONS
+Response Model::exec_vector(const Dispatch& d) {
+  const uint32_t insn = d.insn;
+  const unsigned funct3 = field(insn, 14, 12);
+  const unsigned funct6 = field(insn, 31, 26);
+  if (funct3 == OPCFG || funct3 == OPFVV || funct3 == OPFVF) return illegal(d);
+
+  const Entry* entry = nullptr;
+  for (const Entry& e : kTable) {
+    if (e.funct3 == funct3 && e.funct6 == funct6) {
+      entry = &e;
+      break;
+    }
+  }
+  if (entry == nullptr) return illegal(d);
+
+  Decoded op{};
+  op.kind = entry->kind;
+  op.alu = entry->alu;
+  op.implemented = entry->implemented;
+  op.form = funct3 == OPIVI ? Form::kImmediate
+            : (funct3 == OPIVX || funct3 == OPMVX) ? Form::kScalar
+                                                    : Form::kVector;
+  op.signed_imm = !uses_unsigned_immediate(op.alu, op.kind);
+
+  // sub-opcodes in the vs1 or vs2 field
+  const unsigned vs1 = field(insn, 19, 15);
+  const unsigned vs2 = field(insn, 24, 20);
+  if (op.kind == Kind::kMoveToScalar) {
+    if (vs1 == 0x10) {
+      op.kind = Kind::kPopCount;
+      op.implemented = false;
+    } else if (vs1 == 0x11) {
+      op.kind = Kind::kFirst;
+      op.implemented = false;
+    } else if (vs1 != 0) {
+      return illegal(d);
+    }
+  } else if (op.kind == Kind::kMoveFromScalar) {
+    if (vs2 != 0) return illegal(d);
+  } else if (op.kind == Kind::kExtend) {
+    switch (vs1) {
+      case 2: op.extend_factor = 8; op.extend_signed = false; break;
+      case 3: op.extend_factor = 8; op.extend_signed = true; break;
+      case 4: op.extend_factor = 4; op.extend_signed = false; break;
+      case 5: op.extend_factor = 4; op.extend_signed = true; break;
+      case 6: op.extend_factor = 2; op.extend_signed = false; break;
+      case 7: op.extend_factor = 2; op.extend_signed = true; break;
+      default: return illegal(d);
+    }
+  } else if (op.kind == Kind::kMaskSet) {
+    switch (vs1) {
+      case 1: op.alu = Alu::kSbf; break;
+      case 2: op.alu = Alu::kSof; break;
+      case 3: op.alu = Alu::kSif; break;
+      case 0x10: op.kind = Kind::kIota; break;
+      case 0x11: op.kind = Kind::kId; break;
+      default: return illegal(d);
+    }
+  }
+
+  if (!op.implemented && !full_isa_) return illegal(d);
+  return exec_arith(d, op);
+}
+
+Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
+  const uint32_t insn = d.insn;
+  const bool unmasked = field(insn, 25, 25);
+  const unsigned vs2 = field(insn, 24, 20);
+  const unsigned vs1 = field(insn, 19, 15);
+  const unsigned vd = field(insn, 11, 7);
+  const uint64_t simm = static_cast<uint64_t>(sign_extend(vs1, 5));
+
+  // whole-register move ignores vtype
+  if (op.kind == Kind::kWholeMove) {
+    unsigned count = vs1 + 1;
+    if (!unmasked || (count & (count - 1)) != 0 || d.vstart != 0) return illegal(d);
+    int emul = log2_of(count);
+    if (!aligned(vd, emul) || !aligned(vs2, emul)) return illegal(d);
+    std::vector<uint8_t> source = regs_;
+    std::memcpy(&regs_[vd * vlenb_], &source[vs2 * vlenb_], count * vlenb_);
+    return done_response();
+  }
+
+  VType vt = decode_vtype(d.vtype, d.vill, vlen_);
+  if (!vt.ok || d.vl > vt.vlmax || d.vstart != 0) return illegal(d);
+  const unsigned sew = vt.sew;
+  const int lmul = vt.lmul_log2;
+  const uint64_t vl = d.vl;
+  const uint64_t mask = width_mask(sew);
+
+  // scalar operand at SEW
+  uint64_t scalar = op.form == Form::kImmediate ? (op.signed_imm ? simm : vs1) : d.rs1;
+  const bool vector_operand = op.form == Form::kVector;
+
+  std::vector<uint8_t> source = regs_;
+  auto active = [&](uint64_t i) { return unmasked || read_bit(source, vlenb_, 0, i); };
+  auto elem = [&](unsigned reg, unsigned eew, uint64_t i) {
+    return read_element(source, vlenb_, reg, eew, i);
+  };
+  auto put = [&](unsigned reg, unsigned eew, uint64_t i, uint64_t v) {
+    write_element(regs_, vlenb_, reg, eew, i, v);
+  };
+  auto operand1 = [&](unsigned eew, uint64_t i) {
+    return vector_operand ? elem(vs1, eew, i) : scalar;
+  };
+  Response r = done_response();
+  bool sat = false;
+  const unsigned vxrm = d.vxrm;
+
+  switch (op.kind) {
+    case Kind::kBinary:
+    case Kind::kMulAdd: {
+      bool high_multiply = op.alu == Alu::kMulh || op.alu == Alu::kMulhu ||
+                           op.alu == Alu::kMulhsu || op.alu == Alu::kSmul;
+      if (high_multiply && sew == 64) return illegal(d);
+      if (!aligned(vd, lmul) || !aligned(vs2, lmul)) return illegal(d);
+      if (vector_operand && !aligned(vs1, lmul)) return illegal(d);
+      if (!unmasked && vd == 0) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t a = elem(vs2, sew, i);
+        uint64_t b = operand1(sew, i);
+        uint64_t result;
+        if (op.kind == Kind::kBinary) {
+          result = binary_op(op.alu, a, b, sew, vxrm, sat);
+        } else {
+          uint64_t old = elem(vd, sew, i);
+          switch (op.alu) {
+            case Alu::kMacc: result = b * a + old; break;
+            case Alu::kNmsac: result = old - b * a; break;
+            case Alu::kMadd: result = b * old + a; break;
+            default: result = a - b * old; break;
+          }
+        }
+        put(vd, sew, i, result & mask);
+      }
+      break;
+    }
+
+    case Kind::kMerge: {
+      if (unmasked && vs2 != 0) return illegal(d);
+      if (!unmasked && vd == 0) return illegal(d);
+      if (!aligned(vd, lmul) || (!unmasked && !aligned(vs2, lmul))) return illegal(d);
+      if (vector_operand && !aligned(vs1, lmul)) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        bool take_op1 = unmasked || read_bit(source, vlenb_, 0, i);
+        put(vd, sew, i, (take_op1 ? operand1(sew, i) : elem(vs2, sew, i)) & mask);
+      }
+      break;
+    }
+
+    case Kind::kMoveToScalar: {
+      if (!unmasked) return illegal(d);
+      r.kind = RESP_SCALAR;
+      r.data = static_cast<uint64_t>(sign_extend(elem(vs2, sew, 0), sew));
+      break;
+    }
+
+    case Kind::kMoveFromScalar: {
+      if (!unmasked) return illegal(d);
+      if (vl > 0) put(vd, sew, 0, scalar & mask);
+      break;
+    }
+
+    case Kind::kCarry: {
+      if (unmasked || vd == 0) return illegal(d);
+      if (!aligned(vd, lmul) || !aligned(vs2, lmul)) return illegal(d);
+      if (vector_operand && !aligned(vs1, lmul)) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        uint64_t carry = read_bit(source, vlenb_, 0, i);
+        uint64_t a = elem(vs2, sew, i);
+        uint64_t b = operand1(sew, i);
+        uint64_t result = op.alu == Alu::kAdc ? a + b + carry : a - b - carry;
+        put(vd, sew, i, result & mask);
+      }
+      break;
+    }
+
+    case Kind::kCarryOut:
+    case Kind::kCompare: {
+      if (!aligned(vs2, lmul) || (vector_operand && !aligned(vs1, lmul))) return illegal(d);
+      if (vd != vs2 && overlaps(vd, 1, vs2, group_regs(lmul)) && lmul > 0) return illegal(d);
+      if (vector_operand && vd != vs1 && overlaps(vd, 1, vs1, group_regs(lmul)) && lmul > 0) {
+        return illegal(d);
+      }
+      for (uint64_t i = 0; i < vl; ++i) {
+        uint64_t a = elem(vs2, sew, i) & mask;
+        uint64_t b = operand1(sew, i) & mask;
+        bool bit;
+        if (op.kind == Kind::kCompare) {
+          if (!active(i)) continue;
+          bit = compare_op(op.alu, a, b, sew);
+        } else {
+          uint64_t carry = unmasked ? 0 : read_bit(source, vlenb_, 0, i);
+          u128 wide = op.alu == Alu::kAdc
+                          ? static_cast<u128>(a) + b + carry
+                          : static_cast<u128>(a) - static_cast<u128>(b) - carry;
+          bit = ((wide >> sew) & 1) != 0;
+        }
+        write_bit(regs_, vlenb_, vd, i, bit);
+      }
+      break;
+    }
+
+    case Kind::kWiden:
+    case Kind::kWidenWide:
+    case Kind::kWidenMulAdd: {
+      if (lmul > 2 || sew > 32) return illegal(d);
+      const unsigned wide = 2 * sew;
+      const int wide_emul = lmul + 1;
+      if (!aligned(vd, wide_emul) || (!unmasked && vd == 0)) return illegal(d);
+      if (op.kind == Kind::kWidenWide) {
+        if (!aligned(vs2, wide_emul)) return illegal(d);
+      } else {
+        if (!aligned(vs2, lmul) || !legal_overlap(vd, wide_emul, wide, vs2, lmul, sew)) {
+          return illegal(d);
+        }
+      }
+      if (vector_operand &&
+          (!aligned(vs1, lmul) || !legal_overlap(vd, wide_emul, wide, vs1, lmul, sew))) {
+        return illegal(d);
+      }
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t a = elem(vs2, op.kind == Kind::kWidenWide ? wide : sew, i);
+        uint64_t b = operand1(sew, i) & mask;
+        int64_t sa = sign_extend(a, op.kind == Kind::kWidenWide ? wide : sew);
+        int64_t sb = sign_extend(b, sew);
+        uint64_t ua = op.kind == Kind::kWidenWide ? a : (a & mask);
+        uint64_t result = 0;
+        switch (op.alu) {
+          case Alu::kWaddu: result = ua + b; break;
+          case Alu::kWadd: result = static_cast<uint64_t>(sa + sb); break;
+          case Alu::kWsubu: result = ua - b; break;
+          case Alu::kWsub: result = static_cast<uint64_t>(sa - sb); break;
+          case Alu::kWmulu: result = ua * b; break;
+          case Alu::kWmul: result = static_cast<uint64_t>(sa * sb); break;
+          case Alu::kWmulsu: result = static_cast<uint64_t>(sa * static_cast<int64_t>(b)); break;
+          case Alu::kWmaccu: result = elem(vd, wide, i) + ua * b; break;
+          case Alu::kWmacc: result = elem(vd, wide, i) + static_cast<uint64_t>(sa * sb); break;
+          case Alu::kWmaccsu:
+            result = elem(vd, wide, i) + static_cast<uint64_t>(sb * static_cast<int64_t>(ua));
+            break;
+          case Alu::kWmaccus:
+            result = elem(vd, wide, i) + static_cast<uint64_t>(sa * static_cast<int64_t>(b));
+            break;
+          default: break;
+        }
+        put(vd, wide, i, result & width_mask(wide));
+      }
+      break;
+    }
+
+    case Kind::kNarrow: {
+      if (lmul > 2 || sew > 32) return illegal(d);
+      const unsigned wide = 2 * sew;
+      if (!aligned(vd, lmul) || !aligned(vs2, lmul + 1)) return illegal(d);
+      if (!unmasked && vd == 0) return illegal(d);
+      if (!legal_overlap(vd, lmul, sew, vs2, lmul + 1, wide)) return illegal(d);
+      if (vector_operand && !aligned(vs1, lmul)) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t a = elem(vs2, wide, i);
+        unsigned shift = static_cast<unsigned>(operand1(sew, i) & (wide - 1));
+        int64_t sa = sign_extend(a, wide);
+        uint64_t result = 0;
+        switch (op.alu) {
+          case Alu::kNsrl: result = a >> shift; break;
+          case Alu::kNsra: result = static_cast<uint64_t>(sa >> shift); break;
+          case Alu::kNclipu:
+            result = static_cast<uint64_t>(
+                clamp_unsigned(round_shift_unsigned(a, shift, vxrm), sew, sat));
+            break;
+          default:
+            result = static_cast<uint64_t>(
+                clamp_signed(round_shift_signed(sa, shift, vxrm), sew, sat));
+            break;
+        }
+        put(vd, sew, i, result & mask);
+      }
+      break;
+    }
+
+    case Kind::kExtend: {
+      unsigned narrow = sew / op.extend_factor;
+      int narrow_emul = lmul - log2_of(op.extend_factor);
+      if (narrow < 8 || narrow_emul < -3) return illegal(d);
+      if (!aligned(vd, lmul) || !aligned(vs2, narrow_emul)) return illegal(d);
+      if (!unmasked && vd == 0) return illegal(d);
+      if (!legal_overlap(vd, lmul, sew, vs2, narrow_emul, narrow)) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t a = elem(vs2, narrow, i);
+        uint64_t result = op.extend_signed ? static_cast<uint64_t>(sign_extend(a, narrow)) : a;
+        put(vd, sew, i, result & mask);
+      }
+      break;
+    }
+
+    case Kind::kReduce:
+    case Kind::kWidenReduce: {
+      const bool widen = op.kind == Kind::kWidenReduce;
+      if (widen && sew > 32) return illegal(d);
+      if (!aligned(vs2, lmul)) return illegal(d);
+      if (vl == 0) break;
+      const unsigned out = widen ? 2 * sew : sew;
+      uint64_t acc = elem(vs1, out, 0);
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t a = elem(vs2, sew, i);
+        int64_t sa = sign_extend(a, sew);
+        int64_t sacc = sign_extend(acc, out);
+        switch (op.alu) {
+          case Alu::kWaddu: acc = acc + a; break;
+          case Alu::kWadd: acc = acc + static_cast<uint64_t>(sa); break;
+          case Alu::kRedsum: acc = acc + a; break;
+          case Alu::kRedand: acc &= a; break;
+          case Alu::kRedor: acc |= a; break;
+          case Alu::kRedxor: acc ^= a; break;
+          case Alu::kRedminu: acc = std::min(acc, a); break;
+          case Alu::kRedmin: acc = static_cast<uint64_t>(std::min(sacc, sa)); break;
+          case Alu::kRedmaxu: acc = std::max(acc, a); break;
+          default: acc = static_cast<uint64_t>(std::max(sacc, sa)); break;
+        }
+        acc &= width_mask(out);
+      }
+      put(vd, out, 0, acc);
+      break;
+    }
+
+    case Kind::kMaskLogic: {
+      if (!unmasked) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        bool a = read_bit(source, vlenb_, vs2, i);
+        bool b = read_bit(source, vlenb_, vs1, i);
+        bool bit = false;
+        switch (op.alu) {
+          case Alu::kMandn: bit = a && !b; break;
+          case Alu::kMand: bit = a && b; break;
+          case Alu::kMor: bit = a || b; break;
+          case Alu::kMxor: bit = a != b; break;
+          case Alu::kMorn: bit = a || !b; break;
+          case Alu::kMnand: bit = !(a && b); break;
+          case Alu::kMnor: bit = !(a || b); break;
+          default: bit = a == b; break;
+        }
+        write_bit(regs_, vlenb_, vd, i, bit);
+      }
+      break;
+    }
+
+    case Kind::kMaskSet: {
+      if (vd == vs2 || (!unmasked && vd == 0)) return illegal(d);
+      bool found = false;
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        bool bit = read_bit(source, vlenb_, vs2, i);
+        bool result = false;
+        switch (op.alu) {
+          case Alu::kSbf: result = !found && !bit; break;
+          case Alu::kSif: result = !found; break;
+          default: result = !found && bit; break;
+        }
+        if (bit) found = true;
+        write_bit(regs_, vlenb_, vd, i, result);
+      }
+      break;
+    }
+
+    case Kind::kIota: {
+      if (!aligned(vd, lmul) || (!unmasked && vd == 0)) return illegal(d);
+      if (overlaps(vd, group_regs(lmul), vs2, 1)) return illegal(d);
+      uint64_t count = 0;
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        put(vd, sew, i, count & mask);
+        if (read_bit(source, vlenb_, vs2, i)) ++count;
+      }
+      break;
+    }
+
+    case Kind::kId: {
+      if (vs2 != 0 || !aligned(vd, lmul) || (!unmasked && vd == 0)) return illegal(d);
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (active(i)) put(vd, sew, i, i & mask);
+      }
+      break;
+    }
+
+    case Kind::kPopCount:
+    case Kind::kFirst: {
+      uint64_t count = 0;
+      int64_t first = -1;
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i) || !read_bit(source, vlenb_, vs2, i)) continue;
+        if (first < 0) first = static_cast<int64_t>(i);
+        ++count;
+      }
+      r.kind = RESP_SCALAR;
+      r.data = op.kind == Kind::kPopCount ? count : static_cast<uint64_t>(first);
+      break;
+    }
+
+    case Kind::kSlideUp:
+    case Kind::kSlide1Up: {
+      if (!aligned(vd, lmul) || !aligned(vs2, lmul) || (!unmasked && vd == 0)) return illegal(d);
+      if (overlaps(vd, group_regs(lmul), vs2, group_regs(lmul))) return illegal(d);
+      uint64_t offset = op.kind == Kind::kSlideUp ? scalar : 1;
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (i < offset && op.kind == Kind::kSlideUp) continue;
+        if (!active(i)) continue;
+        if (op.kind == Kind::kSlide1Up && i == 0) {
+          put(vd, sew, 0, scalar & mask);
+        } else {
+          put(vd, sew, i, elem(vs2, sew, i - offset));
+        }
+      }
+      break;
+    }
+
+    case Kind::kSlideDown:
+    case Kind::kSlide1Down: {
+      if (!aligned(vd, lmul) || !aligned(vs2, lmul) || (!unmasked && vd == 0)) return illegal(d);
+      uint64_t offset = op.kind == Kind::kSlideDown ? scalar : 1;
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t value = 0;
+        if (op.kind == Kind::kSlide1Down && i == vl - 1) {
+          value = scalar & mask;
+        } else if (offset < vt.vlmax && i + offset < vt.vlmax) {
+          value = elem(vs2, sew, i + offset);
+        }
+        put(vd, sew, i, value);
+      }
+      break;
+    }
+
+    case Kind::kGather:
+    case Kind::kGatherEi16: {
+      unsigned index_eew = op.kind == Kind::kGatherEi16 ? 16 : sew;
+      int index_emul = op.kind == Kind::kGatherEi16 ? 4 - log2_of(sew) + lmul : lmul;
+      if (index_emul < -3 || index_emul > 3) return illegal(d);
+      if (!aligned(vd, lmul) || !aligned(vs2, lmul) || (!unmasked && vd == 0)) return illegal(d);
+      if (overlaps(vd, group_regs(lmul), vs2, group_regs(lmul))) return illegal(d);
+      if (vector_operand &&
+          (!aligned(vs1, index_emul) ||
+           overlaps(vd, group_regs(lmul), vs1, group_regs(index_emul)))) {
+        return illegal(d);
+      }
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (!active(i)) continue;
+        uint64_t index = vector_operand ? elem(vs1, index_eew, i) : scalar;
+        put(vd, sew, i, index < vt.vlmax ? elem(vs2, sew, index) : 0);
+      }
+      break;
+    }
+
+    case Kind::kCompress: {
+      if (!unmasked || !aligned(vd, lmul) || !aligned(vs2, lmul)) return illegal(d);
+      if (overlaps(vd, group_regs(lmul), vs2, group_regs(lmul)) ||
+          overlaps(vd, group_regs(lmul), vs1, 1)) {
+        return illegal(d);
+      }
+      uint64_t count = 0;
+      for (uint64_t i = 0; i < vl; ++i) {
+        if (read_bit(source, vlenb_, vs1, i)) put(vd, sew, count++, elem(vs2, sew, i));
+      }
+      break;
+    }
+
+    case Kind::kWholeMove:
+      break;
+  }
+
+  r.vxsat = sat;
+  return r;
+}
+
+}  // namespace kok

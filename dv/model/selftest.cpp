@@ -1,0 +1,581 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "kok_model.h"
+
+namespace {
+
+unsigned passed = 0;
+unsigned failed = 0;
+
+void check(bool ok, const std::string& what) {
+  if (ok) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+// MEMORY
+class TestMemory : public kok::PhysMem {
+ public:
+  uint8_t read8(uint64_t pa) override {
+    auto it = bytes.find(pa);
+    return it == bytes.end() ? 0 : it->second;
+  }
+  void write8(uint64_t pa, uint8_t v) override {
+    bytes[pa] = v;
+    ++writes;
+  }
+  bool accessible(uint64_t pa) override { return pa < hole_start || pa >= hole_end; }
+  void write64(uint64_t pa, uint64_t v) {
+    for (unsigned b = 0; b < 8; ++b) bytes[pa + b] = static_cast<uint8_t>(v >> (8 * b));
+  }
+  uint64_t read_bytes(uint64_t pa, unsigned n) {
+    uint64_t v = 0;
+    for (unsigned b = 0; b < n; ++b) v |= static_cast<uint64_t>(read8(pa + b)) << (8 * b);
+    return v;
+  }
+  std::map<uint64_t, uint8_t> bytes;
+  uint64_t hole_start = 0x40000000;
+  uint64_t hole_end = 0x50000000;
+  unsigned writes = 0;
+};
+
+// PTE bits
+constexpr uint64_t V = 1, R = 2, W = 4, X = 8, U = 16, A = 64, D = 128;
+
+uint64_t pte(uint64_t ppn, uint64_t flags) { return (ppn << 10) | flags; }
+
+// ENCODINGS
+uint32_t opv(unsigned funct6, bool vm, unsigned vs2, unsigned vs1, unsigned funct3, unsigned vd) {
+  return (funct6 << 26) | (static_cast<unsigned>(vm) << 25) | (vs2 << 20) | (vs1 << 15) |
+         (funct3 << 12) | (vd << 7) | 0x57;
+}
+
+unsigned width_code(unsigned eew) { return eew == 8 ? 0 : eew == 16 ? 5 : eew == 32 ? 6 : 7; }
+
+uint32_t vle(unsigned eew, unsigned vd, bool vm, unsigned lumop = 0, unsigned mop = 0) {
+  return (mop << 26) | (static_cast<unsigned>(vm) << 25) | (lumop << 20) | (10u << 15) |
+         (width_code(eew) << 12) | (vd << 7) | 0x07;
+}
+
+uint32_t vse(unsigned eew, unsigned vs3, bool vm) {
+  return (static_cast<unsigned>(vm) << 25) | (10u << 15) | (width_code(eew) << 12) |
+         (vs3 << 7) | 0x27;
+}
+
+uint8_t vtype(unsigned sew, int lmul_log2, bool ta = false, bool ma = false) {
+  unsigned vsew = sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
+  unsigned vlmul = lmul_log2 >= 0 ? static_cast<unsigned>(lmul_log2) : 8u + lmul_log2;
+  return static_cast<uint8_t>((ma << 7) | (ta << 6) | (vsew << 3) | vlmul);
+}
+
+kok::Dispatch dispatch(uint32_t insn, uint8_t vt, uint32_t vl, uint64_t rs1 = 0) {
+  return kok::Dispatch{insn, rs1, 0, vt, false, vl, 0, 0};
+}
+
+// funct6 values
+constexpr unsigned kAdd = 0x00, kSub = 0x02, kRsub = 0x03, kMinu = 0x04, kMin = 0x05,
+                   kMaxu = 0x06, kMax = 0x07, kAnd = 0x09, kXor = 0x0b, kMerge = 0x17,
+                   kSll = 0x25, kSrl = 0x28, kSra = 0x29, kWxunary = 0x10, kMul = 0x25;
+constexpr unsigned OPIVV = 0, OPMVV = 2, OPIVI = 3, OPIVX = 4;
+
+struct Bench {
+  explicit Bench(unsigned vlen) : mmu(mem), model(kok::Config{vlen}, mem, mmu), vlenb(vlen / 8) {}
+  void set_reg(unsigned r, const std::vector<uint8_t>& bytes) {
+    std::vector<uint8_t> full(vlenb, 0);
+    std::memcpy(full.data(), bytes.data(), std::min<size_t>(bytes.size(), vlenb));
+    model.set_vreg(r, full.data());
+  }
+  void fill_reg(unsigned r, uint8_t value) { set_reg(r, std::vector<uint8_t>(vlenb, value)); }
+  uint64_t elem(unsigned r, unsigned eew, unsigned i) const {
+    uint64_t offset = static_cast<uint64_t>(i) * eew / 8;
+    uint64_t v = 0;
+    for (unsigned b = 0; b < eew / 8; ++b) {
+      uint64_t at = offset + b;
+      v |= static_cast<uint64_t>(model.vreg(r + static_cast<unsigned>(at / vlenb))[at % vlenb])
+           << (8 * b);
+    }
+    return v;
+  }
+  void set_elem(unsigned r, unsigned eew, unsigned i, uint64_t v) {
+    uint64_t offset = static_cast<uint64_t>(i) * eew / 8;
+    for (unsigned b = 0; b < eew / 8; ++b) {
+      uint64_t at = offset + b;
+      unsigned reg = r + static_cast<unsigned>(at / vlenb);
+      std::vector<uint8_t> bytes(model.vreg(reg), model.vreg(reg) + vlenb);
+      bytes[at % vlenb] = static_cast<uint8_t>(v >> (8 * b));
+      model.set_vreg(reg, bytes.data());
+    }
+  }
+  TestMemory mem;
+  kok::Sv39 mmu;
+  kok::Model model;
+  unsigned vlenb;
+};
+
+bool is_illegal(const kok::Response& r, const kok::Dispatch& d) {
+  return r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_ILLEGAL_INSN && r.tval == d.insn &&
+         r.vstart == d.vstart;
+}
+
+bool is_done(const kok::Response& r) {
+  return r.kind == kok::RESP_DONE && r.data == 0 && r.cause == 0 && r.vstart == 0 &&
+         r.tval == 0 && !r.vxsat;
+}
+
+// SV39 WALKS
+void test_sv39() {
+  TestMemory mem;
+  kok::Sv39 mmu(mem);
+  const uint64_t root = 0x80010000, level1 = 0x80011000, level0 = 0x80012000;
+  mmu.set_satp((8ull << 60) | (root >> 12));
+  mmu.set_mode(1, false, false);
+
+  // 0x80000000: level 1 table, 0x80000000 to 0x801fffff in 4K pages
+  mem.write64(root + 2 * 8, pte(level1 >> 12, V));
+  mem.write64(level1 + 0 * 8, pte(level0 >> 12, V));
+  mem.write64(level0 + 0 * 8, pte(0x90000, V | R | W | A | D));    // remapped
+  mem.write64(level0 + 1 * 8, pte(0x80001, V | R | W | A));        // D clear
+  mem.write64(level0 + 2 * 8, pte(0x80002, V | R | W | D));        // A clear
+  mem.write64(level0 + 3 * 8, pte(0x80003, V | R | W | A | D | U));
+  mem.write64(level0 + 4 * 8, pte(0x80004, V | X | A | D));
+  mem.write64(level0 + 5 * 8, pte(0x80005, V | W | A | D));        // W without R
+  mem.write64(level0 + 6 * 8, pte(0x40000, V | R | W | A | D));    // physical hole
+  mem.write64(level0 + 7 * 8, pte(0x80007, V | R | A | D));
+  // 2M leaf at 0x80200000, misaligned 2M leaf at 0x80400000
+  mem.write64(level1 + 1 * 8, pte(0xa0000, V | R | W | A | D));
+  mem.write64(level1 + 2 * 8, pte(0xa0001, V | R | W | A | D));
+  // 1G leaf at 0xc0000000
+  mem.write64(root + 3 * 8, pte(0x100000, V | R | W | A | D));
+  // non-leaf with A set
+  mem.write64(root + 4 * 8, pte(level1 >> 12, V | A));
+
+  kok::Walk w = mmu.walk(0x80000, false);
+  check(w.ok && w.ppn == 0x90000 && w.size == 0 && w.readable && w.writable, "sv39 4K leaf");
+  w = mmu.walk(0x80001, false);
+  check(w.ok && w.readable && !w.writable, "sv39 D clear is not writable");
+  w = mmu.walk(0x80001, true);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 store with D clear faults");
+  w = mmu.walk(0x80002, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 A clear faults");
+  w = mmu.walk(0x80003, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 U page from S without SUM");
+  mmu.set_mode(1, true, false);
+  w = mmu.walk(0x80003, false);
+  check(w.ok && w.readable, "sv39 U page from S with SUM");
+  mmu.set_mode(0, false, false);
+  w = mmu.walk(0x80003, false);
+  check(w.ok, "sv39 U page from U");
+  w = mmu.walk(0x80000, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 S page from U");
+  mmu.set_mode(1, false, false);
+  w = mmu.walk(0x80004, false);
+  check(w.ok && !w.readable && !w.writable, "sv39 execute-only without MXR");
+  mmu.set_mode(1, false, true);
+  w = mmu.walk(0x80004, false);
+  check(w.ok && w.readable, "sv39 execute-only with MXR");
+  mmu.set_mode(1, false, false);
+  w = mmu.walk(0x80005, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 W without R is reserved");
+  w = mmu.walk(0x80006, false);
+  check(!w.ok && w.fault == kok::WALK_ACCESS, "sv39 leaf in a physical hole");
+  w = mmu.walk(0x80008, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 invalid entry");
+  w = mmu.walk(0x80234, true);
+  check(w.ok && w.size == 1 && w.ppn == 0xa0000 && w.writable, "sv39 2M leaf");
+  w = mmu.walk(0x80400, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 misaligned 2M leaf");
+  w = mmu.walk(0xc1234, false);
+  check(w.ok && w.size == 2 && w.ppn == 0x100000, "sv39 1G leaf");
+  w = mmu.walk(0x100000, false);
+  check(!w.ok && w.fault == kok::WALK_PAGE, "sv39 non-leaf with A set");
+  mmu.set_mode(3, false, false);
+  w = mmu.walk(0x12345, true);
+  check(w.ok && w.ppn == 0x12345 && w.size == 0 && w.readable && w.writable, "sv39 M mode");
+  mmu.set_mode(1, false, false);
+  mmu.set_satp(0);
+  w = mmu.walk(0x54321, false);
+  check(w.ok && w.ppn == 0x54321, "sv39 bare");
+  w = mmu.walk(0x40000, false);
+  check(!w.ok && w.fault == kok::WALK_ACCESS, "sv39 bare hole");
+}
+
+// ARITHMETIC
+void test_arithmetic(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  b.model.set_full_isa(false);
+
+  // vadd.vv at SEW 8 wraps, masked-off and tail bytes stay
+  for (unsigned i = 0; i < b.vlenb; ++i) {
+    b.set_elem(1, 8, i, 0xf0 + i);
+    b.set_elem(2, 8, i, 0x20);
+  }
+  b.fill_reg(3, 0xaa);
+  kok::Dispatch d = dispatch(opv(kAdd, true, 1, 2, OPIVV, 3), vtype(8, 0), 5);
+  kok::Response r = b.model.execute(d);
+  check(is_done(r), "vadd response" + tag);
+  check(b.elem(3, 8, 0) == 0x10 && b.elem(3, 8, 4) == 0x14 && b.elem(3, 8, 5) == 0xaa,
+        "vadd.vv wraps and keeps the tail" + tag);
+
+  // masked vsub.vx, mask 0b0101
+  b.set_reg(0, {0x05});
+  b.fill_reg(4, 0x55);
+  d = dispatch(opv(kSub, false, 1, 0, OPIVX, 4), vtype(8, 0, true, true), 4, 0x1f1);
+  r = b.model.execute(d);
+  check(b.elem(4, 8, 0) == ((0xf0 - 0xf1) & 0xff) && b.elem(4, 8, 1) == 0x55 &&
+            b.elem(4, 8, 2) == ((0xf2 - 0xf1) & 0xff) && b.elem(4, 8, 3) == 0x55,
+        "masked vsub.vx, agnostic left undisturbed" + tag);
+
+  // vrsub.vi with a negative immediate at SEW 16
+  for (unsigned i = 0; i < 4; ++i) b.set_elem(6, 16, i, 100 * i);
+  d = dispatch(opv(kRsub, true, 6, 0x1e, OPIVI, 7), vtype(16, 0), 4);
+  b.model.execute(d);
+  check(b.elem(7, 16, 0) == 0xfffe && b.elem(7, 16, 3) == ((-2 - 300) & 0xffff),
+        "vrsub.vi -2" + tag);
+
+  // shifts use the low log2(SEW) bits of the amount
+  b.set_elem(8, 32, 0, 0x80000001);
+  b.set_elem(8, 32, 1, 0x80000001);
+  d = dispatch(opv(kSra, true, 8, 0, OPIVX, 9), vtype(32, 0), 2, 33);
+  b.model.execute(d);
+  check(b.elem(9, 32, 0) == 0xc0000000, "vsra.vx amount 33 is 1 at SEW 32" + tag);
+  d = dispatch(opv(kSrl, true, 8, 31, OPIVI, 9), vtype(32, 0), 1);
+  b.model.execute(d);
+  check(b.elem(9, 32, 0) == 1, "vsrl.vi 31" + tag);
+  d = dispatch(opv(kSll, true, 8, 0, OPIVX, 9), vtype(32, 0), 1, 0x24);
+  b.model.execute(d);
+  check(b.elem(9, 32, 0) == 0x10, "vsll.vx amount 36 is 4" + tag);
+
+  // signed and unsigned minimum and maximum at SEW 64
+  b.set_elem(10, 64, 0, 0xffffffffffffff00ull);
+  b.set_elem(11, 64, 0, 5);
+  d = dispatch(opv(kMin, true, 10, 11, OPIVV, 12), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(12, 64, 0) == 0xffffffffffffff00ull, "vmin.vv signed" + tag);
+  d = dispatch(opv(kMinu, true, 10, 11, OPIVV, 12), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(12, 64, 0) == 5, "vminu.vv" + tag);
+  d = dispatch(opv(kMax, true, 10, 11, OPIVV, 12), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(12, 64, 0) == 5, "vmax.vv signed" + tag);
+  d = dispatch(opv(kMaxu, true, 10, 11, OPIVV, 12), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(12, 64, 0) == 0xffffffffffffff00ull, "vmaxu.vv" + tag);
+
+  // vand.vx truncates rs1 to SEW, vxor.vi sign-extends the immediate
+  b.set_elem(13, 16, 0, 0x1234);
+  d = dispatch(opv(kAnd, true, 13, 0, OPIVX, 14), vtype(16, 0), 1, 0xffff00f0);
+  b.model.execute(d);
+  check(b.elem(14, 16, 0) == 0x0030, "vand.vx" + tag);
+  d = dispatch(opv(kXor, true, 13, 0x10, OPIVI, 14), vtype(16, 0), 1);
+  b.model.execute(d);
+  check(b.elem(14, 16, 0) == (0x1234 ^ 0xfff0), "vxor.vi -16" + tag);
+
+  // vmerge and vmv.v.i
+  b.set_reg(0, {0x02});
+  b.set_elem(15, 32, 0, 11);
+  b.set_elem(15, 32, 1, 12);
+  d = dispatch(opv(kMerge, false, 15, 0x0f, OPIVI, 16), vtype(32, 0), 2);
+  b.model.execute(d);
+  check(b.elem(16, 32, 0) == 11 && b.elem(16, 32, 1) == 15, "vmerge.vim" + tag);
+  d = dispatch(opv(kMerge, true, 0, 0x1f, OPIVI, 16), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(16, 64, 0) == ~0ull, "vmv.v.i -1 at SEW 64" + tag);
+
+  // vmv.x.s sign-extends element 0 whatever vl is
+  b.set_elem(17, 16, 0, 0x8001);
+  d = dispatch(opv(kWxunary, true, 17, 0, OPMVV, 5), vtype(16, 2), 0);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_SCALAR && r.data == 0xffffffffffff8001ull, "vmv.x.s with vl 0" + tag);
+
+  // vl 0 leaves every register alone
+  std::vector<uint8_t> before(b.model.vreg(3), b.model.vreg(3) + b.vlenb);
+  d = dispatch(opv(kAdd, true, 1, 2, OPIVV, 3), vtype(8, 0), 0);
+  r = b.model.execute(d);
+  check(is_done(r) && std::memcmp(before.data(), b.model.vreg(3), b.vlenb) == 0,
+        "vl 0 changes nothing" + tag);
+
+  // LMUL 2 group spans two registers
+  unsigned per_reg = b.vlenb / 4;
+  for (unsigned i = 0; i < 2 * per_reg; ++i) b.set_elem(18, 32, i, i);
+  d = dispatch(opv(kAdd, true, 18, 1, OPIVI, 20), vtype(32, 1), 2 * per_reg);
+  b.model.execute(d);
+  check(b.elem(20, 32, per_reg + 1) == per_reg + 2, "vadd.vi at LMUL 2" + tag);
+
+  // fractional LMUL leaves the rest of the register
+  b.fill_reg(22, 0x77);
+  unsigned vlmax_f2 = b.vlenb / 2;
+  d = dispatch(opv(kAdd, true, 1, 0, OPIVI, 22), vtype(8, -1, true), vlmax_f2);
+  b.model.execute(d);
+  check(b.elem(22, 8, vlmax_f2) == 0x77, "mf2 keeps the upper half" + tag);
+}
+
+// ILLEGAL INSTRUCTIONS
+void test_illegal(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  const uint32_t add = opv(kAdd, true, 2, 4, OPIVV, 6);
+  std::vector<uint8_t> before(b.model.vreg(6), b.model.vreg(6) + b.vlenb);
+
+  kok::Dispatch d = dispatch(add, vtype(32, 1), 4);
+  d.vill = true;
+  check(is_illegal(b.model.execute(d), d), "vill" + tag);
+  d = dispatch(add, vtype(32, 1), 4);
+  d.vstart = 2;
+  check(is_illegal(b.model.execute(d), d), "vstart on arithmetic" + tag);
+  d = dispatch(opv(kWxunary, true, 2, 0, OPMVV, 5), vtype(32, 0), 4);
+  d.vstart = 1;
+  check(is_illegal(b.model.execute(d), d), "vstart on vmv.x.s" + tag);
+  d = dispatch(opv(kAdd, true, 3, 4, OPIVV, 6), vtype(32, 1), 4);
+  check(is_illegal(b.model.execute(d), d), "misaligned vs2 group" + tag);
+  d = dispatch(opv(kAdd, true, 2, 4, OPIVV, 7), vtype(32, 1), 4);
+  check(is_illegal(b.model.execute(d), d), "misaligned vd group" + tag);
+  d = dispatch(opv(kAdd, false, 2, 4, OPIVV, 0), vtype(32, 0), 4);
+  check(is_illegal(b.model.execute(d), d), "masked vd v0" + tag);
+  d = dispatch(add, vtype(32, 1), vlen / 32 * 2 + 1);
+  check(is_illegal(b.model.execute(d), d), "vl above VLMAX" + tag);
+  d = dispatch(add, static_cast<uint8_t>(4), 1);
+  check(is_illegal(b.model.execute(d), d), "reserved vlmul" + tag);
+  d = dispatch(add, static_cast<uint8_t>(0x20), 1);
+  check(is_illegal(b.model.execute(d), d), "reserved vsew" + tag);
+  d = dispatch(add, vtype(64, -1), 1);
+  check(is_illegal(b.model.execute(d), d), "SEW 64 at mf2" + tag);
+  d = dispatch(opv(kMerge, true, 1, 4, OPIVV, 6), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "vmv.v.v with vs2 set" + tag);
+  d = dispatch(opv(kRsub, true, 2, 4, OPIVV, 6), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "vrsub.vv is reserved" + tag);
+  d = dispatch(opv(kMin, true, 2, 4, OPIVI, 6), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "vmin.vi is reserved" + tag);
+  d = dispatch(opv(0, true, 2, 4, 1, 6), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "floating-point encoding" + tag);
+  d = dispatch(opv(0x10, true, 0, 5, 7, 6), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "vsetvli is not dispatched" + tag);
+  d = dispatch(vle(32, 0, false), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "masked load into v0" + tag);
+  d = dispatch(vle(64, 4, true), vtype(8, 2), 1);
+  check(is_illegal(b.model.execute(d), d), "EMUL 32" + tag);
+  d = dispatch(vle(16, 4, true), vtype(8, 2), 1);
+  check(is_illegal(b.model.execute(d), d), "load group misaligned for EMUL 8" + tag);
+  d = dispatch(vle(32, 4, true) | (1u << 28), vtype(32, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "mew set" + tag);
+  check(std::memcmp(before.data(), b.model.vreg(6), b.vlenb) == 0, "illegal leaves state" + tag);
+
+  // legal RVV, not implemented by the unit
+  const uint32_t unimplemented[] = {
+      opv(kMul, true, 2, 4, OPMVV, 6),         // vmul.vv
+      opv(0x14, true, 0, 0x11, OPMVV, 6),      // vid.v
+      opv(0x00, true, 2, 4, OPMVV, 6),         // vredsum.vs
+      opv(0x18, true, 2, 4, OPIVV, 6),         // vmseq.vv
+      opv(0x0e, true, 2, 1, OPIVI, 6),         // vslideup.vi
+      opv(0x20, true, 2, 4, OPIVV, 6),         // vsaddu.vv
+      vle(32, 6, true, 0x10),                  // vle32ff.v
+      vle(32, 6, true, 0, 2),                  // vlse32.v
+      vle(32, 6, true, 8),                     // vl1re32.v
+      vle(32, 6, true) | (1u << 29),           // vlseg2e32.v
+  };
+  for (uint32_t insn : unimplemented) {
+    d = dispatch(insn, vtype(32, 0), 4);
+    char name[48];
+    std::snprintf(name, sizeof name, "unimplemented %08x traps", insn);
+    check(is_illegal(b.model.execute(d), d), name + tag);
+  }
+  b.model.set_full_isa(true);
+  d = dispatch(opv(kMul, true, 2, 4, OPMVV, 6), vtype(32, 0), 4);
+  check(is_done(b.model.execute(d)), "vmul.vv runs in the full set" + tag);
+  d = dispatch(opv(0x27, true, 2, 4, OPMVV, 6), vtype(64, 0), 1);
+  check(is_illegal(b.model.execute(d), d), "vmulh at SEW 64" + tag);
+}
+
+// MEMORY
+// Sv39 tables of the test: 4K pages at 0x80000000, with a fault page, a page
+// with D clear and a page mapped elsewhere.
+void map_pages(Bench& b) {
+  const uint64_t root = 0x80010000, level1 = 0x80011000, level0 = 0x80012000;
+  b.mem.write64(root + 2 * 8, pte(level1 >> 12, V));
+  b.mem.write64(level1 + 0, pte(level0 >> 12, V));
+  for (uint64_t page = 0x20; page < 0x40; ++page) {
+    b.mem.write64(level0 + page * 8, pte(0x80000 + page, V | R | W | A | D));
+  }
+  b.mem.write64(level0 + 0x30 * 8, pte(0x90000, V | R | W | A | D));  // remapped
+  b.mem.write64(level0 + 0x31 * 8, 0);                                 // invalid
+  b.mem.write64(level0 + 0x35 * 8, pte(0x80035, V | R | W | A));       // D clear
+  b.mem.write64(level0 + 0x33 * 8, pte(0x40000, V | R | W | A | D));   // physical hole
+  b.mmu.set_satp((8ull << 60) | (root >> 12));
+  b.mmu.set_mode(1, false, false);
+}
+
+void test_memory(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  map_pages(b);
+  const uint64_t base = 0x80020000;
+  for (unsigned i = 0; i < 256; ++i) b.mem.bytes[base + i] = static_cast<uint8_t>(i * 7 + 1);
+
+  // unit-stride load at SEW 16
+  b.fill_reg(8, 0xee);
+  kok::Dispatch d = dispatch(vle(16, 8, true), vtype(16, 0), 3, base + 2);
+  kok::Response r = b.model.execute(d);
+  check(is_done(r) && b.elem(8, 16, 0) == (uint64_t{15} | (uint64_t{22} << 8)) &&
+            b.elem(8, 16, 2) == (uint64_t{43} | (uint64_t{50} << 8)) && b.elem(8, 16, 3) == 0xeeee,
+        "vle16" + tag);
+
+  // masked store writes only active elements
+  b.set_reg(0, {0x06});
+  for (unsigned i = 0; i < 4; ++i) b.set_elem(9, 32, i, 0x11111111u * (i + 1));
+  unsigned writes = b.mem.writes;
+  d = dispatch(vse(32, 9, false), vtype(32, 0), 4, base + 0x100);
+  r = b.model.execute(d);
+  check(is_done(r) && b.mem.writes - writes == 8 && b.mem.read_bytes(base + 0x104, 4) == 0x22222222 &&
+            b.mem.read_bytes(base + 0x100, 4) == 0 && b.mem.read_bytes(base + 0x10c, 4) == 0,
+        "masked vse32" + tag);
+
+  // a load started at vstart keeps the elements below it
+  b.fill_reg(10, 0x33);
+  d = dispatch(vle(8, 10, true), vtype(8, 0), 8, base);
+  d.vstart = 5;
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(10, 8, 4) == 0x33 && b.elem(10, 8, 5) == 36 && b.elem(10, 8, 7) == 50,
+        "vle8 from vstart 5" + tag);
+
+  // remapped page
+  b.mem.bytes[0x90000010] = 0x5a;
+  d = dispatch(vle(8, 11, true), vtype(8, 0), 1, 0x80030010);
+  b.model.execute(d);
+  check(b.elem(11, 8, 0) == 0x5a, "translation through a remapped page" + tag);
+
+  // page fault at element 3 of a load running into the invalid page
+  b.fill_reg(12, 0x99);
+  uint64_t start = 0x80031000 - 12;
+  d = dispatch(vle(32, 12, true), vtype(32, 0), 6, start);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_LOAD_PAGE_FAULT && r.vstart == 3 &&
+            r.tval == 0x80031000,
+        "load page fault at element 3" + tag);
+  check(b.elem(12, 32, 2) != 0x99999999 && b.elem(12, 32, 3) == 0x99999999 &&
+            b.elem(12, 32, 5) == 0x99999999,
+        "elements before the fault written, the rest kept" + tag);
+
+  // a misaligned element that straddles into the invalid page faults on the second page
+  d = dispatch(vle(32, 12, true), vtype(32, 0), 6, 0x80031000 - 10);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.vstart == 2 && r.tval == 0x80031000,
+        "straddling element faults with tval on the second page" + tag);
+
+  // the same fault masked off is no fault
+  b.set_reg(0, {0x03});
+  d = dispatch(vle(32, 12, false), vtype(32, 0), 6, start);
+  r = b.model.execute(d);
+  check(is_done(r), "masked-off faulting element" + tag);
+
+  // store running into a page with D clear stops at element 2
+  writes = b.mem.writes;
+  d = dispatch(vse(64, 9, true), vtype(64, 0), 4, 0x80035000 - 16);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_STORE_PAGE_FAULT && r.vstart == 2 &&
+            r.tval == 0x80035000 && b.mem.writes - writes == 16,
+        "store page fault at element 2" + tag);
+
+  // access fault through the physical hole
+  d = dispatch(vle(8, 13, true), vtype(8, 0), 1, 0x80033000);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_LOAD_ACCESS && r.vstart == 0,
+        "load access fault" + tag);
+  d = dispatch(vse(8, 13, true), vtype(8, 0), 1, 0x80033000);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_STORE_ACCESS, "store access fault" + tag);
+
+  // a misaligned element split across two pages mapped apart
+  b.mem.bytes[0x8002fffe] = 0x01;
+  b.mem.bytes[0x8002ffff] = 0x02;
+  b.mem.bytes[0x90000000] = 0x03;
+  b.mem.bytes[0x90000001] = 0x04;
+  d = dispatch(vle(32, 14, true), vtype(32, 0), 1, 0x8002fffe);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(14, 32, 0) == 0x04030201, "element split across pages" + tag);
+  b.set_elem(14, 32, 0, 0xa1b2c3d4);
+  d = dispatch(vse(32, 14, true), vtype(32, 0), 1, 0x8002fffd);
+  b.model.execute(d);
+  check(b.mem.read_bytes(0x8002fffd, 3) == 0xb2c3d4 && b.mem.read8(0x90000000) == 0xa1,
+        "store split across pages" + tag);
+
+  // line-straddling element inside one page
+  d = dispatch(vle(64, 15, true), vtype(64, 0), 1, base + 60);
+  b.model.execute(d);
+  check(b.elem(15, 64, 0) == b.mem.read_bytes(base + 60, 8), "line-straddling element" + tag);
+
+  // non-canonical address
+  d = dispatch(vle(8, 13, true), vtype(8, 0), 1, 0x0000008000000000ull);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_LOAD_PAGE_FAULT &&
+            r.tval == 0x0000008000000000ull,
+        "non-canonical address" + tag);
+
+  // fault-only-first trims past element 0 and traps at element 0 (full set)
+  b.model.set_full_isa(true);
+  b.fill_reg(16, 0x44);
+  d = dispatch(vle(32, 16, true, 0x10), vtype(32, 0), 6, start);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_VL && r.data == 3 && b.elem(16, 32, 3) == 0x44444444,
+        "fault-only-first trims vl" + tag);
+  d = dispatch(vle(32, 16, true, 0x10), vtype(32, 0), 6, 0x80031000);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.vstart == 0, "fault-only-first at element 0 traps" + tag);
+}
+
+// Random masked vadd.vv against a direct computation
+void test_random(unsigned vlen, unsigned seed) {
+  Bench b(vlen);
+  std::mt19937_64 rng(seed);
+  unsigned bad = 0;
+  for (unsigned round = 0; round < 200; ++round) {
+    unsigned sew = 8u << (rng() % 4);
+    int lmul = static_cast<int>(rng() % 4);
+    unsigned regs = 1u << lmul;
+    unsigned vlmax = vlen / sew * regs;
+    unsigned vl = static_cast<unsigned>(rng() % (vlmax + 1));
+    for (unsigned r = 0; r < 32; ++r) {
+      std::vector<uint8_t> bytes(b.vlenb);
+      for (auto& x : bytes) x = static_cast<uint8_t>(rng());
+      b.set_reg(r, bytes);
+    }
+    unsigned vd = 8, vs2 = 16, vs1 = 24;
+    bool masked = rng() & 1;
+    std::vector<uint64_t> expected(vlmax);
+    uint64_t mask = sew == 64 ? ~0ull : (1ull << sew) - 1;
+    for (unsigned i = 0; i < vlmax; ++i) {
+      bool active = i < vl && (!masked || ((b.model.vreg(0)[i / 8] >> (i % 8)) & 1));
+      expected[i] = active ? (b.elem(vs2, sew, i) + b.elem(vs1, sew, i)) & mask : b.elem(vd, sew, i);
+    }
+    kok::Dispatch d = dispatch(opv(kAdd, !masked, vs2, vs1, OPIVV, vd), vtype(sew, lmul), vl);
+    b.model.execute(d);
+    for (unsigned i = 0; i < vlmax; ++i) bad += b.elem(vd, sew, i) != expected[i];
+  }
+  check(bad == 0, "random masked vadd.vv vlen " + std::to_string(vlen));
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  unsigned seed = 1;
+  for (int i = 1; i + 1 < argc; ++i) {
+    if (std::string(argv[i]) == "--seed") seed = static_cast<unsigned>(std::strtoul(argv[i + 1], nullptr, 10));
+  }
+  test_sv39();
+  for (unsigned vlen : {256u, 1024u}) {
+    test_arithmetic(vlen);
+    test_illegal(vlen);
+    test_memory(vlen);
+    test_random(vlen, seed);
+  }
+  std::printf("selftest: %u passed, %u failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
