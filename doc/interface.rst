@@ -122,7 +122,7 @@ The core keeps ``vstart`` as RVV defines it. After a ``RESP_DONE``, ``RESP_SCALA
 Trap epoch
 ^^^^^^^^^^
 
-The core keeps an epoch bit, which is 0 after reset, and sends it with every instruction. It flips the bit in the cycle it accepts a ``RESP_TRAP`` response. The unit keeps its own copy and flips it at the same handshake. An instruction whose epoch differs from the unit's copy is accepted and discarded without any effect and without a response. This lets a core whose dispatch register still holds a younger instruction when the trap arrives leave it there to be drained, instead of withdrawing it.
+The core keeps an epoch bit, which is 0 after reset, and sends it with every instruction. It flips the bit in the cycle it accepts a ``RESP_TRAP`` response. The unit keeps its own copy and flips it at the same handshake. ``dispatch_ready`` is low in every cycle in which a trap response is offered, so no dispatch is accepted in the cycle of the flip. An instruction whose epoch differs from the unit's copy is accepted and discarded without any effect and without a response. This lets a core whose dispatch register still holds a younger instruction when the trap arrives leave it there to be drained, instead of withdrawing it.
 
 Response
 ~~~~~~~~
@@ -305,7 +305,7 @@ MMU
      - 1
      - The unit accepts the flush
 
-The MMU is the core's, and it walks the page tables of the current privilege mode and ``satp``. The unit has at most one request outstanding and sends the next only after the response. The response may come any number of cycles after the request is accepted.
+The MMU is the core's, and it walks the page tables of the current privilege mode and ``satp``. The unit has at most one request outstanding. It raises ``mmu_req_valid`` for the next request no earlier than the cycle after the response. The response may come any number of cycles after the request is accepted. Access faults come from the MMU, and the unit has no memory map of its own.
 
 ``mmu_resp_readable`` means the leaf is readable (R, or X with MXR), A is set, and the privilege rules allow a load. ``mmu_resp_writable`` means W and D are both set and the privilege rules allow a store. For a superpage, the unit uses the low VPN bits of the address in place of the low PPN bits.
 
@@ -409,7 +409,7 @@ Status
      - A vector load has a memory read not yet returned
    * - ``bus_error_valid``
      - 1
-     - One-cycle pulse for each AXI error response
+     - One-cycle pulse for each AXI transaction that ends with an error (a read with one or more error beats, or a write with an error B)
    * - ``bus_error_addr``
      - 56
      - Byte address of the line whose transaction failed
@@ -504,7 +504,7 @@ Trace
      - 1
      - Temporal bit after the event
 
-A tour of a line runs from its allocation to its eviction. Its eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour. The trace is for observation only and never stalls the unit.
+A tour of a line runs from its allocation to its eviction. Its eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS. The trace is for observation only and never stalls the unit.
 
 Execution
 ---------
@@ -552,8 +552,10 @@ The unit keeps the order of its own accesses where they meet on one address:
 
 The core's own accesses are ordered against the unit's by the core, using the status port:
 
-- Before a scalar load that may overlap a vector store, the core waits until ``status_stores_pending`` is low.
-- Before a scalar store that may overlap a vector load or store, the core waits until both ``status_loads_pending`` and ``status_stores_pending`` are low. It then performs the store, and sends its line address on the invalidate port before it dispatches the next vector load.
+- Before a scalar load that may overlap an older vector store, the core waits for that store's response and then until ``status_stores_pending`` is low.
+- Before a scalar store that may overlap an older vector load or store, the core waits for that instruction's response and then until both ``status_loads_pending`` and ``status_stores_pending`` are low. It then performs the store, and sends its line address on the invalidate port before it dispatches the next vector load.
+
+The pending flags cover every vector memory instruction from its response onwards, until its last read has returned or its last write has been acknowledged. An instruction that has been dispatched but has not responded may not yet be counted, which is why the core waits for the response first.
 - A fence waits until ``status_busy`` is low.
 
 Implemented instructions
