@@ -1,0 +1,978 @@
+#include "harness.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <climits>
+#include <cstdio>
+
+#include "Vkok_vpu.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+#ifdef KOK_SIM_BACKDOOR
+#include "Vkok_vpu__Dpi.h"
+#include "svdpi.h"
+#endif
+
+#ifndef KOK_VLEN
+#error "KOK_VLEN must be defined by the build"
+#endif
+#ifndef KOK_READ_IDS
+#error "KOK_READ_IDS must be defined by the build"
+#endif
+#ifndef KOK_WRITES_OUTSTANDING
+#error "KOK_WRITES_OUTSTANDING must be defined by the build"
+#endif
+
+namespace kok {
+
+namespace {
+
+constexpr unsigned kResetCycles = 8;
+constexpr unsigned kZeroingLimit = 40;  // cycles from reset release to dispatch_ready
+constexpr unsigned kMmuLatencyMax = 8;
+constexpr unsigned kWrongPathMax = 2;
+constexpr unsigned kWrongPathLookahead = 256;
+constexpr uint64_t kStallLimit = 200000;  // cycles without a response while one is owed
+
+enum CounterIndex {
+  CNT_CYCLES = 0,
+  CNT_INSTRUCTIONS = 1,
+  CNT_TRAPS = 3,
+  CNT_AXI_READS = 12,
+  CNT_AXI_WRITES = 13,
+  CNT_BUS_ERRORS = 14,
+  CNT_TLB_MISSES = 15,
+};
+
+const char* kCounterNames[16] = {"cycles",      "instructions", "uops",        "traps",
+                                 "lookups",     "hits",         "misses",      "joins",
+                                 "allocations", "evictions",    "no_allocate", "all_pinned",
+                                 "axi_reads",   "axi_writes",   "bus_errors",  "tlb_misses"};
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+// SIGNAL ACCESS
+template <typename T>
+void put_bytes(T& signal, const std::vector<uint8_t>& bytes) {
+  T value = 0;
+  for (size_t b = 0; b < sizeof(T) && b < bytes.size(); b++) value |= T(bytes[b]) << (8 * b);
+  signal = value;
+}
+
+template <std::size_t N>
+void put_bytes(VlWide<N>& signal, const std::vector<uint8_t>& bytes) {
+  for (size_t w = 0; w < N; w++) {
+    uint32_t word = 0;
+    for (size_t b = 0; b < 4 && 4 * w + b < bytes.size(); b++) word |= uint32_t(bytes[4 * w + b]) << (8 * b);
+    signal[w] = word;
+  }
+}
+
+template <typename T>
+void get_bytes(const T& signal, std::vector<uint8_t>& bytes, size_t count) {
+  bytes.resize(count);
+  for (size_t b = 0; b < count; b++) bytes[b] = uint8_t(uint64_t(signal) >> (8 * b));
+}
+
+template <std::size_t N>
+void get_bytes(const VlWide<N>& signal, std::vector<uint8_t>& bytes, size_t count) {
+  bytes.resize(count);
+  for (size_t b = 0; b < count; b++) bytes[b] = uint8_t(signal[b / 4] >> (8 * (b % 4)));
+}
+
+template <typename T>
+void get_bits(const T& signal, std::vector<uint8_t>& bits, size_t count) {
+  bits.resize(count);
+  for (size_t b = 0; b < count; b++) bits[b] = (uint64_t(signal) >> b) & 1;
+}
+
+template <std::size_t N>
+void get_bits(const VlWide<N>& signal, std::vector<uint8_t>& bits, size_t count) {
+  bits.resize(count);
+  for (size_t b = 0; b < count; b++) bits[b] = (signal[b / 32] >> (b % 32)) & 1;
+}
+
+}  // namespace
+
+// The model reads zeros from lines whose fills fail and drops its writes to
+// lines whose writes fail, which is what the unit sees through the AXI model.
+class Harness::ModelView : public PhysMem {
+ public:
+  ModelView(Harness& harness, SparseMemory& mem) : harness_(harness), mem_(mem) {}
+  uint8_t read8(uint64_t pa) override {
+    if (harness_.poisoned(pa / AxiMemory::kLineBytes, 1, harness_.options_.read_error_rate)) {
+      touched_error_line = true;
+      return 0;
+    }
+    return mem_.read8(pa);
+  }
+  void write8(uint64_t pa, uint8_t v) override {
+    if (harness_.poisoned(pa / AxiMemory::kLineBytes, 2, harness_.options_.write_error_rate)) {
+      touched_error_line = true;
+      return;
+    }
+    mem_.write8(pa, v);
+  }
+
+  bool touched_error_line = false;  // Spike's values no longer apply
+  bool accessible(uint64_t pa) override { return mem_.accessible(pa); }
+
+ private:
+  Harness& harness_;
+  SparseMemory& mem_;
+};
+
+Harness::Harness(const Options& options) : options_(options), rng_(options.seed) {
+  vlenb_ = KOK_VLEN / 8;
+  context_.reset(new VerilatedContext);
+  context_->randReset(2);
+  context_->randSeed(int(options_.seed & 0x7fffffff));
+  context_->debug(0);
+  top_.reset(new Vkok_vpu(context_.get()));
+
+  AxiConfig axi;
+  axi.beat_bytes = sizeof(top_->axi_rdata);
+  axi.read_ids = KOK_READ_IDS;
+  axi.writes_outstanding = KOK_WRITES_OUTSTANDING;
+  axi.latency = options_.latency;
+  axi.backpressure = options_.backpressure;
+  axi.read_error = [this](uint64_t line) { return poisoned(line, 1, options_.read_error_rate); };
+  axi.write_error = [this](uint64_t line) { return poisoned(line, 2, options_.write_error_rate); };
+  axi_.reset(new AxiMemory(axi, dut_mem_, rng_));
+
+  dut_mem_.set_range(options_.mem_base, options_.mem_size);
+  model_mem_.set_range(options_.mem_base, options_.mem_size);
+  dut_mmu_.reset(new Sv39(dut_mem_));
+  model_view_.reset(new ModelView(*this, model_mem_));
+  model_mmu_.reset(new Sv39(model_mem_));
+  spike_mmu_.reset(new Sv39(model_mem_));
+  Config config{KOK_VLEN};
+  model_.reset(new Model(config, *model_view_, *model_mmu_));
+
+#if VM_TRACE
+  if (!options_.vcd.empty()) {
+    context_->traceEverOn(true);
+    vcd_.reset(new VerilatedVcdC);
+    top_->trace(vcd_.get(), 99);
+    vcd_->open(options_.vcd.c_str());
+  }
+#endif
+}
+
+Harness::~Harness() {
+#if VM_TRACE
+  if (vcd_) vcd_->close();
+#endif
+  top_->final();
+}
+
+bool Harness::poisoned(uint64_t line, uint64_t salt, double rate) const {
+  if (rate <= 0) return false;
+  uint64_t x = line * 0x9e3779b97f4a7c15ull ^ (options_.seed + salt) * 0xc2b2ae3d27d4eb4full;
+  x ^= x >> 31;
+  x *= 0xbf58476d1ce4e5b9ull;
+  x ^= x >> 29;
+  return double(x >> 11) / double(1ull << 53) < rate;
+}
+
+void Harness::fail(const std::string& reason) {
+  std::string text = "cycle " + std::to_string(cycle_) + ": " + reason;
+  if (failure_.empty()) failure_ = text;
+  failures_++;
+  if (options_.keep_going && failures_ <= 20) std::printf("kok_sim: error %s\n", text.c_str());
+}
+
+bool Harness::stopped() const { return hung_ || (!failure_.empty() && !options_.keep_going); }
+
+// SETUP
+std::string Harness::load() {
+  dut_mem_.clear();
+  model_mem_.clear();
+  std::string error = load_elf(options_.elf, dut_mem_, image_);
+  if (error.empty()) error = load_elf(options_.elf, model_mem_, image_);
+  dut_mem_.take_dirty();
+  model_mem_.take_dirty();
+  return error;
+}
+
+void Harness::restart() {
+  load();
+  model_->reset();
+  model_view_->touched_error_line = false;
+  axi_->reset();
+  spike_regs_.assign(32, std::vector<uint8_t>(vlenb_, 0));
+  spike_bytes_.clear();
+  spike_checks_ = !options_.model_only;
+  next_ = 0;
+  pending_.clear();
+  slot_ = DispatchSlot();
+  wrong_path_.clear();
+  epoch_ = false;
+  vxsat_ = false;
+  gap_ = 0;
+  memory_since_quiet_ = false;
+  flush_needed_ = false;
+  compare_needed_ = false;
+  must_compare_ = false;
+  probe_sent_ = false;
+  invalidates_.clear();
+  flush_valid_ = false;
+  mmu_busy_ = false;
+  mmu_context_valid_ = false;
+  tours_.clear();
+  held_ = Sample();
+  responses_ = traps_ = mmu_requests_ = 0;
+  bus_errors_seen_ = 0;
+  axi_base_ = axi_->counts();
+  dispatch_ready_seen_ = false;
+}
+
+// CYCLE
+void Harness::drive_inputs() {
+  top_->rst = in_reset_;
+
+  // DISPATCH
+  if (!in_reset_) advance_player();
+  top_->dispatch_valid = slot_.valid;
+  top_->dispatch_insn = slot_.payload.insn;
+  top_->dispatch_rs1 = slot_.payload.rs1;
+  top_->dispatch_rs2 = slot_.payload.rs2;
+  top_->dispatch_vtype = slot_.payload.vtype;
+  top_->dispatch_vill = slot_.payload.vill;
+  top_->dispatch_vl = slot_.payload.vl;
+  top_->dispatch_vstart = slot_.payload.vstart;
+  top_->dispatch_vxrm = slot_.payload.vxrm;
+  top_->dispatch_epoch = slot_.epoch;
+
+  // RESPONSE
+  resp_ready_ = !in_reset_ && !chance(options_.backpressure);
+  top_->resp_ready = resp_ready_;
+
+  // MMU
+  mmu_req_ready_ = !in_reset_ && !mmu_busy_ && !chance(options_.backpressure);
+  top_->mmu_req_ready = mmu_req_ready_;
+  bool answer = !in_reset_ && mmu_busy_ && cycle_ >= mmu_answer_at_;
+  top_->mmu_resp_valid = answer;
+  top_->mmu_resp_ppn = answer ? mmu_walk_.ppn : 0;
+  top_->mmu_resp_size = answer ? mmu_walk_.size : 0;
+  top_->mmu_resp_readable = answer && mmu_walk_.readable;
+  top_->mmu_resp_writable = answer && mmu_walk_.writable;
+  top_->mmu_resp_fault = answer ? mmu_walk_.fault : 0;
+  if (answer) mmu_busy_ = false;
+  if (!in_reset_ && !flush_valid_ && chance(options_.flush_rate)) flush_valid_ = true;
+  top_->mmu_flush_valid = flush_valid_ && !in_reset_;
+
+  // INVALIDATE
+  if (!in_reset_ && invalidates_.empty() && chance(options_.flush_rate)) invalidates_.push_back({0, true});
+  bool inval = !in_reset_ && !invalidates_.empty();
+  top_->inval_valid = inval;
+  top_->inval_line = inval ? invalidates_.front().line : 0;
+  top_->inval_all = inval && invalidates_.front().all;
+
+  // AXI
+  AxiResponse idle;
+  idle.rdata.assign(sizeof(top_->axi_rdata), 0);
+  const AxiResponse& r = in_reset_ ? idle : axi_->drive(cycle_);
+  top_->axi_awready = r.awready;
+  top_->axi_wready = r.wready;
+  top_->axi_bvalid = r.bvalid;
+  top_->axi_bid = r.bid;
+  top_->axi_bresp = r.bresp;
+  top_->axi_arready = r.arready;
+  top_->axi_rvalid = r.rvalid;
+  top_->axi_rid = r.rid;
+  put_bytes(top_->axi_rdata, r.rdata);
+  top_->axi_rresp = r.rresp;
+  top_->axi_rlast = r.rlast;
+
+  top_->counter_index = counter_index_;
+}
+
+void Harness::sample_and_clock() {
+  top_->clk = 0;
+  top_->eval();
+
+  // A wrong-path instruction accepted with the trap response would match the
+  // unit's epoch, so the response is held back for that one cycle.
+  if (slot_.valid && slot_.junk && top_->dispatch_ready && top_->resp_valid && top_->resp_ready &&
+      top_->resp_kind == RESP_TRAP) {
+    top_->resp_ready = 0;
+    resp_ready_ = false;
+    top_->eval();
+  }
+#if VM_TRACE
+  if (vcd_) vcd_->dump(2 * cycle_);
+#endif
+
+  Sample& s = s_;
+  s.dispatch_ready = top_->dispatch_ready;
+  s.inval_ready = top_->inval_ready;
+  s.dispatch_fire = top_->dispatch_valid && top_->dispatch_ready;
+  s.resp_valid = top_->resp_valid;
+  s.resp_fire = top_->resp_valid && top_->resp_ready;
+  s.mmu_req_valid = top_->mmu_req_valid;
+  s.mmu_req_fire = top_->mmu_req_valid && top_->mmu_req_ready;
+  s.flush_fire = top_->mmu_flush_valid && top_->mmu_flush_ready;
+  s.inval_fire = top_->inval_valid && top_->inval_ready;
+  s.resp_kind = top_->resp_kind;
+  s.resp_data = top_->resp_data;
+  s.resp_cause = top_->resp_cause;
+  s.resp_vstart = top_->resp_vstart;
+  s.resp_tval = top_->resp_tval;
+  s.resp_vxsat = top_->resp_vxsat;
+  s.mmu_vpn = top_->mmu_req_vpn;
+  s.mmu_store = top_->mmu_req_store;
+  s.busy = top_->status_busy;
+  s.stores_pending = top_->status_stores_pending;
+  s.loads_pending = top_->status_loads_pending;
+  s.bus_error_valid = top_->bus_error_valid;
+  s.bus_error_write = top_->bus_error_write;
+  s.bus_error_addr = top_->bus_error_addr;
+  s.trace_valid = top_->trace_valid;
+  s.trace_kind = top_->trace_kind;
+  s.trace_line = top_->trace_line;
+  s.trace_touch = top_->trace_touch;
+  s.trace_temporal = top_->trace_temporal;
+  s.counter_value = top_->counter_value;
+
+  AxiRequest& a = s.axi;
+  a.awvalid = top_->axi_awvalid;
+  a.awid = top_->axi_awid;
+  a.awaddr = top_->axi_awaddr;
+  a.awlen = top_->axi_awlen;
+  a.awsize = top_->axi_awsize;
+  a.awburst = top_->axi_awburst;
+  a.awlock = top_->axi_awlock;
+  a.awcache = top_->axi_awcache;
+  a.awprot = top_->axi_awprot;
+  a.wvalid = top_->axi_wvalid;
+  get_bytes(top_->axi_wdata, a.wdata, sizeof(top_->axi_rdata));
+  get_bits(top_->axi_wstrb, a.wstrb, sizeof(top_->axi_rdata));
+  a.wlast = top_->axi_wlast;
+  a.bready = top_->axi_bready;
+  a.arvalid = top_->axi_arvalid;
+  a.arid = top_->axi_arid;
+  a.araddr = top_->axi_araddr;
+  a.arlen = top_->axi_arlen;
+  a.arsize = top_->axi_arsize;
+  a.arburst = top_->axi_arburst;
+  a.arlock = top_->axi_arlock;
+  a.arcache = top_->axi_arcache;
+  a.arprot = top_->axi_arprot;
+  a.rready = top_->axi_rready;
+
+  if (in_reset_) check_reset_outputs();
+
+  top_->clk = 1;
+  top_->eval();
+#if VM_TRACE
+  if (vcd_) vcd_->dump(2 * cycle_ + 1);
+#endif
+}
+
+void Harness::check_reset_outputs() {
+  // Outputs settle at the first edge with reset high.
+  if (cycle_ == reset_started_) return;
+  const Sample& s = s_;
+  const AxiRequest& a = s.axi;
+  if (s.dispatch_ready || s.inval_ready || top_->resp_valid || s.mmu_req_valid || top_->mmu_flush_ready ||
+      a.awvalid || a.wvalid || a.bready || a.arvalid || a.rready || s.trace_valid || s.bus_error_valid)
+    fail("a valid or ready output is high during reset");
+}
+
+void Harness::process_transfers() {
+  const Sample& s = s_;
+  if (in_reset_) return;
+
+  // RESET RELEASE
+  if (!dispatch_ready_seen_) {
+    if (s.dispatch_ready) {
+      dispatch_ready_seen_ = true;
+      if (!slot_.valid || !slot_.probe) fail("the reset probe was not offered when dispatch_ready rose");
+    } else if (cycle_ - reset_released_ >= kZeroingLimit) {
+      fail("dispatch_ready still low " + std::to_string(kZeroingLimit) + " cycles after reset");
+    }
+    if (s.inval_ready && !dispatch_ready_seen_ && cycle_ == reset_released_)
+      fail("inval_ready high in the first cycle after reset, during register zeroing");
+  }
+
+  // DISPATCH
+  if (s.dispatch_fire) {
+    if (slot_.junk) discarded_++;
+    slot_.valid = false;
+    last_dispatch_cycle_ = cycle_;
+    if (!wrong_path_.empty()) {
+      slot_ = wrong_path_.front();
+      wrong_path_.pop_front();
+    }
+  }
+
+  // HELD UNTIL ACCEPTED
+  bool resp_valid = s.resp_valid;
+  if (held_.resp && (!resp_valid || s.resp_kind != held_.resp_kind || s.resp_data != held_.resp_data ||
+                     s.resp_cause != held_.resp_cause || s.resp_vstart != held_.resp_vstart ||
+                     s.resp_tval != held_.resp_tval || s.resp_vxsat != held_.resp_vxsat))
+    fail("resp_valid or a response field changed before resp_ready");
+  if (held_.mmu && (!s.mmu_req_valid || s.mmu_vpn != held_.mmu_vpn || s.mmu_store != held_.mmu_store))
+    fail("mmu_req_valid or its payload changed before mmu_req_ready");
+  held_ = s;
+  held_.resp = resp_valid && !s.resp_fire;
+  held_.mmu = s.mmu_req_valid && !s.mmu_req_fire;
+
+  // RESPONSE
+  if (s.resp_fire) check_response();
+  else if (!pending_.empty() && cycle_ - std::max(pending_.front().dispatched_at, last_response_) > kStallLimit) {
+    fail("no response for " + std::to_string(kStallLimit) + " cycles");
+    hung_ = true;
+  }
+
+  // MMU
+  if (s.mmu_req_valid && mmu_busy_) fail("second MMU request raised before the response to the first");
+  if (s.mmu_req_fire) {
+    mmu_requests_++;
+    Walk w = dut_mmu_->walk(s.mmu_vpn, s.mmu_store);
+    mmu_walk_ = w;
+    if (!w.ok && w.fault == 0) mmu_walk_.fault = 1;
+    mmu_busy_ = true;
+    mmu_answer_at_ = cycle_ + 1 + std::uniform_int_distribution<unsigned>(0, kMmuLatencyMax - 1)(rng_);
+  }
+  if (s.flush_fire) {
+    if (mmu_busy_) fail("MMU flush accepted while a translation is in progress");
+    flush_valid_ = false;
+    flushes_++;
+  }
+
+  // INVALIDATE
+  if (s.inval_fire) invalidates_.pop_front();
+
+  // AXI
+  std::string error = axi_->observe(s.axi, cycle_);
+  if (!error.empty()) fail("AXI: " + error);
+
+  // BUS ERRORS
+  if (s.bus_error_valid) {
+    bus_errors_seen_++;
+    bool known = false;
+    for (auto& e : axi_->errors_sent())
+      if (e.line == s.bus_error_addr / AxiMemory::kLineBytes && e.write == s.bus_error_write) known = true;
+    if (!known)
+      fail(std::string("bus error reported for ") + (s.bus_error_write ? "write" : "read") + " of " +
+           hex(s.bus_error_addr) + " which got no error response");
+  }
+  if (!axi_->errors_sent().empty() && spike_checks_) {
+    spike_checks_ = false;
+    spike_bytes_.clear();
+  }
+
+  // TRACE
+  if (s.trace_valid) {
+    auto it = tours_.find(s.trace_line);
+    if (s.trace_kind == 0) {
+      if (it != tours_.end()) tours_replaced_++;
+      tours_[s.trace_line] = {s.trace_touch, s.trace_temporal};
+    } else if (s.trace_kind == 1 || s.trace_kind == 2) {
+      if (it == tours_.end()) {
+        fail("trace " + std::string(s.trace_kind == 1 ? "hit" : "eviction") + " of line " +
+             hex(s.trace_line << 6) + " that was never allocated");
+      } else {
+        if ((it->second.touch & ~s.trace_touch) != 0) fail("trace touch bitmap lost bits within a tour");
+        it->second = {s.trace_touch, s.trace_temporal};
+        if (s.trace_kind == 2) {
+          bool spatial = __builtin_popcount(s.trace_touch) > 1;
+          tour_classes_[(s.trace_temporal ? 2 : 0) + (spatial ? 1 : 0)]++;
+          tours_.erase(it);
+        }
+      }
+    } else {
+      fail("trace_kind 3 is not defined");
+    }
+  }
+
+  last_busy_ = s.busy;
+  last_stores_pending_ = s.stores_pending;
+  last_loads_pending_ = s.loads_pending;
+}
+
+// CORE PLAYER
+bool Harness::unit_idle() const {
+  return pending_.empty() && !slot_.valid && wrong_path_.empty() && !last_busy_ && last_dispatch_cycle_ < cycle_;
+}
+
+bool Harness::translate(const Context& context, Sv39& mmu, uint64_t va, bool store, uint64_t& pa) {
+  mmu.set_satp(context.satp);
+  mmu.set_mode(context.priv, context.sum, context.mxr);
+  bool bare = context.priv == 3 || (context.satp >> 60) == 0;
+  if (bare) {
+    pa = va;
+    return true;
+  }
+  Walk w = mmu.walk((va >> 12) & ((1ull << 27) - 1), store);
+  if (!w.ok || w.fault != 0) return false;
+  unsigned low_bits = 12 + 9 * w.size;
+  pa = ((w.ppn << 12) & ~((1ull << low_bits) - 1)) | (va & ((1ull << low_bits) - 1));
+  return true;
+}
+
+bool Harness::apply_store(const Event& e) {
+  // A scalar store waits for the unit's loads and stores, then invalidates
+  // the line in the buffer before the next vector load.
+  if (memory_since_quiet_) {
+    if (last_loads_pending_ || last_stores_pending_ || last_dispatch_cycle_ >= cycle_ - 1) return false;
+    memory_since_quiet_ = false;
+  }
+  for (auto& w : e.stores) {
+    for (unsigned b = 0; b < w.size; b++) {
+      uint64_t pa;
+      if (!translate(e.context, *spike_mmu_, w.va + b, true, pa)) {
+        fail("log line " + std::to_string(e.line) + ": scalar store to " + hex(w.va) + " does not translate");
+        return true;
+      }
+      uint8_t byte = uint8_t(w.value >> (8 * b));
+      dut_mem_.write8(pa, byte);
+      model_mem_.write8(pa, byte);
+      if (spike_checks_) spike_bytes_[pa] = byte;
+      uint64_t line = pa / AxiMemory::kLineBytes;
+      if (invalidates_.empty() || invalidates_.back().all || invalidates_.back().line != line)
+        invalidates_.push_back({line, false});
+    }
+  }
+  return true;
+}
+
+bool Harness::context_ready(const Event& e) {
+  if (mmu_context_valid_ && e.context == mmu_context_ && !flush_needed_) return true;
+  if (!unit_idle()) return false;
+  if (flush_valid_) return false;
+  if (mmu_context_valid_) {
+    flush_valid_ = true;  // the flush completes before the next dispatch
+    flush_needed_ = false;
+    mmu_context_ = e.context;
+    dut_mmu_->set_satp(e.context.satp);
+    dut_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
+    return false;
+  }
+  mmu_context_ = e.context;
+  mmu_context_valid_ = true;
+  flush_needed_ = false;
+  dut_mmu_->set_satp(e.context.satp);
+  dut_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
+  return true;
+}
+
+void Harness::advance_player() {
+  if (stopped()) return;
+
+  // RESET PROBE
+  // A vl = 0 vadd.vv is offered from the first cycle after reset, so it is
+  // accepted in the first cycle dispatch_ready is high.
+  if (!probe_sent_) {
+    probe_sent_ = true;
+    slot_ = DispatchSlot();
+    slot_.valid = true;
+    slot_.probe = true;
+    slot_.payload = Dispatch{0x02208057u /* vadd.vv v0, v2, v1 */, 0, 0, 0, false, 0, 0, 0};
+    slot_.epoch = epoch_;
+    Response predicted = model_->execute(slot_.payload);
+    pending_.push_back({SIZE_MAX, predicted, cycle_});
+    invalidates_.push_back({0, true});
+    return;
+  }
+
+  if (compare_needed_ && unit_idle() && axi_->idle()) {
+    compare_idle_state(must_compare_ ? "trap or step" : "idle point");
+    compare_needed_ = false;
+    must_compare_ = false;
+  }
+
+  while (next_ < log_.events.size() && !stopped()) {
+    const Event& e = log_.events[next_];
+    if (e.kind == EV_STORE) {
+      if (!apply_store(e)) return;
+      compare_needed_ = true;
+    } else if (e.kind == EV_CONTEXT) {
+      flush_needed_ = true;
+    } else if (e.kind == EV_VXSAT_READ || e.kind == EV_VXSAT_WRITE) {
+      if (!pending_.empty()) return;
+      if (e.kind == EV_VXSAT_READ && spike_checks_ && e.vxsat != vxsat_)
+        fail("log line " + std::to_string(e.line) + ": vxsat read as " + std::to_string(e.vxsat) +
+             " on Spike but the unit's responses accumulate " + std::to_string(vxsat_));
+      if (e.kind == EV_VXSAT_WRITE) vxsat_ = e.vxsat;
+    } else {
+      if (!dispatch_event(next_)) return;
+      next_++;
+      return;  // one dispatch per cycle
+    }
+    next_++;
+  }
+}
+
+bool Harness::dispatch_event(size_t index) {
+  const Event& e = log_.events[index];
+  if (slot_.valid || !wrong_path_.empty()) return false;
+
+  // The core waits for a trap or a fault-only-first response before going on.
+  for (auto& p : pending_)
+    if (p.event != SIZE_MAX && (log_.events[p.event].trap || p.model.kind == RESP_TRAP ||
+                                is_fault_only_first(log_.events[p.event].insn)))
+      return false;
+  if (must_compare_) return false;
+  if (!invalidates_.empty()) return false;
+  if (is_vector_memory(e.insn) && !context_ready(e)) return false;
+  if (flush_valid_) return false;
+  if (gap_ > 0) {
+    gap_--;
+    return false;
+  }
+  gap_ = chance(0.3) ? std::uniform_int_distribution<unsigned>(1, 4)(rng_) : 0;
+
+  // MODEL PREDICTION
+  Dispatch d{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
+  model_mmu_->set_satp(e.context.satp);
+  model_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
+  Response predicted = model_->execute(d);
+  if (model_view_->touched_error_line && spike_checks_) {
+    spike_checks_ = false;
+    spike_bytes_.clear();
+  }
+  compare_model_with_spike(e, predicted);
+
+  slot_ = DispatchSlot();
+  slot_.valid = true;
+  slot_.payload = d;
+  slot_.epoch = epoch_;
+  pending_.push_back({index, predicted, cycle_});
+  if (dispatched_ == 0) first_dispatch_ = cycle_;
+  dispatched_++;
+  if (!e.trap && e.vl > e.vstart) elements_ += (e.vl_written ? e.new_vl : e.vl) - e.vstart;
+  if (is_vector_memory(e.insn)) memory_since_quiet_ = true;
+  compare_needed_ = true;
+  must_compare_ = options_.step;
+  if (predicted.kind == RESP_TRAP && options_.wrong_path) schedule_wrong_path(index);
+  return true;
+}
+
+void Harness::schedule_wrong_path(size_t index) {
+  if (!chance(0.5)) return;
+  unsigned count = std::uniform_int_distribution<unsigned>(1, kWrongPathMax)(rng_);
+  for (size_t i = index + 1; i < log_.events.size() && i <= index + kWrongPathLookahead && count > 0; i++) {
+    const Event& e = log_.events[i];
+    if (e.kind != EV_VECTOR) continue;
+    DispatchSlot junk;
+    junk.valid = true;
+    junk.junk = true;
+    junk.payload = Dispatch{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
+    junk.epoch = epoch_;
+    wrong_path_.push_back(junk);
+    count--;
+  }
+}
+
+void Harness::check_response() {
+  const Sample& s = s_;
+  responses_++;
+  last_response_ = cycle_;
+  if (pending_.empty()) {
+    fail("response with no instruction outstanding (kind " + std::to_string(s.resp_kind) + ")");
+    return;
+  }
+  Expected x = pending_.front();
+  pending_.pop_front();
+  const Response& m = x.model;
+  std::string where = x.event == SIZE_MAX ? std::string("reset probe")
+                                          : "log line " + std::to_string(log_.events[x.event].line) + " (" +
+                                                hex(log_.events[x.event].insn) + ")";
+  char got[200];
+  std::snprintf(got, sizeof got, "kind %u data %s cause %u vstart %u tval %s vxsat %u", s.resp_kind,
+                hex(s.resp_data).c_str(), s.resp_cause, s.resp_vstart, hex(s.resp_tval).c_str(), s.resp_vxsat);
+
+  // UNUSED FIELDS ARE ZERO
+  bool trap = s.resp_kind == RESP_TRAP;
+  bool data = s.resp_kind == RESP_SCALAR || s.resp_kind == RESP_VL;
+  if ((!data && s.resp_data != 0) || (!trap && (s.resp_cause || s.resp_vstart || s.resp_tval)))
+    fail(where + ": response has a nonzero unused field: " + got);
+
+  // AGAINST THE MODEL
+  bool model_data = m.kind == RESP_SCALAR || m.kind == RESP_VL;
+  bool model_trap = m.kind == RESP_TRAP;
+  if (unsigned(m.kind) != s.resp_kind || (model_data && m.data != s.resp_data) ||
+      (model_trap && (m.cause != s.resp_cause || m.vstart != s.resp_vstart || m.tval != s.resp_tval)) ||
+      m.vxsat != s.resp_vxsat) {
+    char want[200];
+    std::snprintf(want, sizeof want, "kind %u data %s cause %u vstart %u tval %s vxsat %u", unsigned(m.kind),
+                  hex(model_data ? m.data : 0).c_str(), model_trap ? m.cause : 0, model_trap ? m.vstart : 0,
+                  hex(model_trap ? m.tval : 0).c_str(), m.vxsat);
+    fail(where + ": response " + got + ", model expects " + want);
+  }
+
+  // AGAINST SPIKE
+  if (x.event != SIZE_MAX && spike_checks_) {
+    const Event& e = log_.events[x.event];
+    if (e.trap) {
+      if (!trap || s.resp_cause != e.cause || s.resp_vstart != e.trap_vstart || s.resp_tval != e.tval)
+        fail(where + ": response " + got + ", Spike traps with cause " + std::to_string(e.cause) + " vstart " +
+             std::to_string(e.trap_vstart) + " tval " + hex(e.tval));
+    } else if (trap) {
+      fail(where + ": response " + got + ", Spike does not trap");
+    } else if (e.x_written && (s.resp_kind != RESP_SCALAR || s.resp_data != e.x_value)) {
+      fail(where + ": response " + got + ", Spike writes x" + std::to_string(e.rd) + " = " + hex(e.x_value));
+    } else if (e.vl_written && (s.resp_kind != RESP_VL || s.resp_data != e.new_vl)) {
+      fail(where + ": response " + got + ", Spike trims vl to " + std::to_string(e.new_vl));
+    } else if (!e.vl_written && s.resp_kind == RESP_VL) {
+      fail(where + ": response " + got + ", Spike keeps vl");
+    }
+    if (s.resp_vxsat != e.vxsat)
+      fail(where + ": resp_vxsat " + std::to_string(s.resp_vxsat) + ", Spike " + (e.vxsat ? "sets" : "does not set") +
+           " vxsat");
+  }
+
+  vxsat_ = vxsat_ || s.resp_vxsat;
+  if (trap) {
+    traps_++;
+    epoch_ = !epoch_;
+    compare_needed_ = true;
+    must_compare_ = true;
+  }
+}
+
+// CHECKS
+void Harness::compare_model_with_spike(const Event& e, const Response& m) {
+  std::string where = "log line " + std::to_string(e.line) + " (" + hex(e.insn) + ")";
+  if (!spike_checks_) return;
+
+  // RESPONSE
+  if (e.trap != (m.kind == RESP_TRAP)) {
+    fail(where + ": model " + (m.kind == RESP_TRAP ? "traps with cause " + std::to_string(m.cause) : "does not trap") +
+         " but Spike " + (e.trap ? "traps with cause " + std::to_string(e.cause) : "does not"));
+    return;
+  }
+  if (e.trap && (m.cause != e.cause || m.vstart != e.trap_vstart || m.tval != e.tval))
+    fail(where + ": model trap cause " + std::to_string(m.cause) + " vstart " + std::to_string(m.vstart) + " tval " +
+         hex(m.tval) + ", Spike cause " + std::to_string(e.cause) + " vstart " + std::to_string(e.trap_vstart) +
+         " tval " + hex(e.tval));
+  if (e.x_written && (m.kind != RESP_SCALAR || m.data != e.x_value))
+    fail(where + ": model scalar " + hex(m.data) + ", Spike x" + std::to_string(e.rd) + " = " + hex(e.x_value));
+  if (e.vl_written && (m.kind != RESP_VL || m.data != e.new_vl))
+    fail(where + ": model vl " + std::to_string(m.data) + ", Spike vl " + std::to_string(e.new_vl));
+  if (m.vxsat != e.vxsat) fail(where + ": model vxsat differs from Spike");
+
+  // REGISTERS
+  for (auto& w : e.vregs) spike_regs_[w.reg] = w.bytes;
+  for (unsigned r = 0; r < 32; r++) {
+    const uint8_t* bytes = model_->vreg(r);
+    for (unsigned b = 0; b < vlenb_; b++)
+      if (bytes[b] != spike_regs_[r][b]) {
+        fail(where + ": model v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(bytes[b]) +
+             ", Spike " + hex(spike_regs_[r][b]));
+        return;
+      }
+  }
+
+  // STORED BYTES
+  for (auto& w : e.stores)
+    for (unsigned b = 0; b < w.size; b++) {
+      uint64_t pa;
+      if (!translate(e.context, *spike_mmu_, w.va + b, true, pa)) {
+        fail(where + ": Spike stored to " + hex(w.va + b) + ", which does not translate");
+        return;
+      }
+      if (poisoned(pa / AxiMemory::kLineBytes, 2, options_.write_error_rate)) continue;
+      uint8_t byte = uint8_t(w.value >> (8 * b));
+      spike_bytes_[pa] = byte;
+      if (model_mem_.read8(pa) != byte) {
+        fail(where + ": model memory at " + hex(pa) + " = " + hex(model_mem_.read8(pa)) + ", Spike stored " +
+             hex(byte));
+        return;
+      }
+    }
+}
+
+void Harness::compare_idle_state(const char* why) {
+  compares_++;
+  std::string where = std::string(why) + " after log line " +
+                      (next_ == 0 ? std::string("0") : std::to_string(log_.events[next_ - 1].line));
+
+  // REGISTERS
+#ifdef KOK_SIM_BACKDOOR
+  svSetScope(svGetScopeFromName("TOP.kok_vpu.u_backdoor"));
+  std::vector<svBitVecVal> words((KOK_VLEN + 31) / 32);
+  for (unsigned r = 0; r < 32; r++) {
+    kok_backdoor_read_vreg(int(r), words.data());
+    const uint8_t* model = model_->vreg(r);
+    for (unsigned b = 0; b < vlenb_; b++) {
+      uint8_t dut = uint8_t(words[b / 4] >> (8 * (b % 4)));
+      if (dut != model[b]) {
+        fail(where + ": v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(dut) + ", model " +
+             hex(model[b]));
+        return;
+      }
+      if (spike_checks_ && dut != spike_regs_[r][b]) {
+        fail(where + ": v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(dut) + ", Spike " +
+             hex(spike_regs_[r][b]));
+        return;
+      }
+    }
+  }
+#endif
+
+  // MEMORY AGAINST THE MODEL
+  std::set<uint64_t> pages = dut_mem_.take_dirty();
+  for (uint64_t p : model_mem_.take_dirty()) pages.insert(p);
+  for (uint64_t p : pages) {
+    const uint8_t* dut = dut_mem_.page_data(p);
+    const uint8_t* model = model_mem_.page_data(p);
+    for (unsigned b = 0; b < SparseMemory::kPageBytes; b++) {
+      uint8_t x = dut ? dut[b] : 0;
+      uint8_t y = model ? model[b] : 0;
+      if (x != y) {
+        fail(where + ": memory at " + hex(p * SparseMemory::kPageBytes + b) + " = " + hex(x) + ", model " + hex(y));
+        return;
+      }
+    }
+  }
+
+  // MEMORY AGAINST SPIKE
+  for (auto& [pa, byte] : spike_bytes_)
+    if (dut_mem_.read8(pa) != byte) {
+      fail(where + ": memory at " + hex(pa) + " = " + hex(dut_mem_.read8(pa)) + ", Spike stored " + hex(byte));
+      return;
+    }
+  spike_bytes_.clear();
+}
+
+void Harness::read_counters() {
+  // counter_value follows counter_index by one cycle
+  for (unsigned i = 0; i <= 16; i++) {
+    counter_index_ = i % 16;
+    drive_inputs();
+    sample_and_clock();
+    process_transfers();
+    if (i > 0) counters_[i - 1] = s_.counter_value;
+    cycle_++;
+  }
+  counters_read_ = true;
+}
+
+void Harness::print_stats() {
+  uint64_t span = last_response_ > first_dispatch_ ? last_response_ - first_dispatch_ : 0;
+  AxiCounts a = axi_->counts();
+  std::printf("stats: cycles %" PRIu64 " dispatched %" PRIu64 " responses %" PRIu64 " traps %" PRIu64
+              " discarded %" PRIu64 " compares %" PRIu64 "\n",
+              cycle_, dispatched_, responses_, traps_, discarded_, compares_);
+  std::printf("stats: elements %" PRIu64 " over %" PRIu64 " cycles, %.3f elements per cycle\n", elements_, span,
+              span ? double(elements_) / double(span) : 0.0);
+  std::printf("stats: axi reads %" PRIu64 " writes %" PRIu64 " read errors %" PRIu64 " write errors %" PRIu64
+              " max reads in flight %" PRIu64 ", %.3f lines read per cycle\n",
+              a.reads - axi_base_.reads, a.writes - axi_base_.writes, a.read_errors, a.write_errors,
+              a.max_reads_in_flight, span ? double(a.reads - axi_base_.reads) / double(span) : 0.0);
+  std::printf("stats: mmu requests %" PRIu64 " flushes %" PRIu64 " bus errors reported %" PRIu64 "\n", mmu_requests_,
+              flushes_, bus_errors_seen_);
+  std::printf("stats: tours NTNS %" PRIu64 " NTS %" PRIu64 " TNS %" PRIu64 " TS %" PRIu64 " open %zu reallocated %" PRIu64
+              "\n",
+              tour_classes_[0], tour_classes_[1], tour_classes_[2], tour_classes_[3], tours_.size(), tours_replaced_);
+  if (counters_read_)
+    for (unsigned i = 0; i < 16; i++) std::printf("counter %2u %-12s %" PRIu64 "\n", i, kCounterNames[i], counters_[i]);
+  uint64_t lookups = counters_[4];
+  if (counters_read_ && lookups)
+    std::printf("stats: line buffer hit rate %.3f\n", double(counters_[5]) / double(lookups));
+}
+
+int Harness::run() {
+  std::string error = load();
+  if (error.empty()) error = parse_commit_log(options_.commits, KOK_VLEN, image_.has_tohost ? image_.tohost : 0, log_);
+  if (!error.empty()) {
+    std::printf("kok_sim: FAIL %s\n", error.c_str());
+    return 1;
+  }
+  restart();
+
+  in_reset_ = true;
+  reset_started_ = 0;
+  reset_until_ = kResetCycles;
+  while (!stopped()) {
+    // RESET CONTROL
+    if (in_reset_ && cycle_ >= reset_until_) {
+      in_reset_ = false;
+      reset_released_ = cycle_;
+    }
+    if (!in_reset_ && !mid_reset_done_ && options_.reset_at >= 0 && cycle_ == uint64_t(options_.reset_at)) {
+      mid_reset_done_ = true;
+      in_reset_ = true;
+      reset_started_ = cycle_;
+      reset_until_ = cycle_ + 4 + std::uniform_int_distribution<unsigned>(0, 8)(rng_);
+      restart();
+    }
+
+    drive_inputs();
+    sample_and_clock();
+    process_transfers();
+    cycle_++;
+
+    if (cycle_ >= options_.max_cycles) {
+      fail("cycle watchdog: " + std::to_string(options_.max_cycles) + " cycles, " + std::to_string(next_) + " of " +
+           std::to_string(log_.events.size()) + " log events played");
+      break;
+    }
+    bool finished = !in_reset_ && next_ == log_.events.size() && probe_sent_ && pending_.empty() && !slot_.valid &&
+                    wrong_path_.empty() && invalidates_.empty() && !flush_valid_ && unit_idle() && axi_->idle() &&
+                    !last_stores_pending_ && !last_loads_pending_;
+    if (finished) break;
+  }
+
+  if (!stopped() && cycle_ < options_.max_cycles) {
+    compare_idle_state("end of log");
+    read_counters();
+
+    // COUNTERS AGAINST THE HARNESS
+    const AxiCounts& a = axi_->counts();
+    struct {
+      unsigned index;
+      uint64_t expected;
+    } expected_counts[] = {{CNT_INSTRUCTIONS, responses_},
+                           {CNT_TRAPS, traps_},
+                           {CNT_AXI_READS, a.reads - axi_base_.reads},
+                           {CNT_AXI_WRITES, a.writes - axi_base_.writes},
+                           {CNT_TLB_MISSES, mmu_requests_}};
+    for (auto& c : expected_counts)
+      if (counters_[c.index] != c.expected)
+        fail(std::string("counter ") + kCounterNames[c.index] + " = " + std::to_string(counters_[c.index]) +
+             ", harness counted " + std::to_string(c.expected));
+    uint64_t cycles = cycle_ - reset_released_;
+    if (counters_[CNT_CYCLES] + 32 < cycles || counters_[CNT_CYCLES] > cycles + 32)
+      fail("counter cycles = " + std::to_string(counters_[CNT_CYCLES]) + ", harness counted about " +
+           std::to_string(cycles));
+    if (AxiMemory::kLineBytes == sizeof(top_->axi_rdata) &&
+        counters_[CNT_BUS_ERRORS] != a.read_errors + a.write_errors)
+      fail("counter bus_errors = " + std::to_string(counters_[CNT_BUS_ERRORS]) + ", harness sent " +
+           std::to_string(a.read_errors + a.write_errors));
+    if (a.read_errors + a.write_errors > 0 && bus_errors_seen_ == 0) fail("error responses sent but none reported");
+  }
+  if (failure_.empty() && image_.has_tohost && (!log_.tohost_written || log_.tohost_value != 1))
+    fail("the program did not pass on Spike (tohost " +
+         (log_.tohost_written ? hex(log_.tohost_value) : std::string("never written")) + ")");
+
+  if (options_.stats) print_stats();
+  if (!failure_.empty()) {
+    std::printf("kok_sim: FAIL %s%s\n", failure_.c_str(),
+                failures_ > 1 ? (" (" + std::to_string(failures_) + " errors)").c_str() : "");
+    return 1;
+  }
+  std::printf("kok_sim: PASS %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles%s%s\n", dispatched_,
+              traps_, cycle_,
+#ifdef KOK_SIM_BACKDOOR
+              "",
+#else
+              ", registers not compared (no backdoor in this build)",
+#endif
+              options_.model_only ? ", checked against the model only"
+              : spike_checks_     ? ""
+                                  : ", Spike checks stopped at the first bus error");
+  return 0;
+}
+
+}  // namespace kok

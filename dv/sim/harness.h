@@ -1,0 +1,222 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "axi_memory.h"
+#include "commit_log.h"
+#include "kok_model.h"
+#include "sim_memory.h"
+
+class Vkok_vpu;
+class VerilatedContext;
+class VerilatedVcdC;
+
+namespace kok {
+
+struct Options {
+  std::string elf;
+  std::string commits;
+  std::string vcd;
+  unsigned latency = 40;
+  double backpressure = 0.0;
+  uint64_t seed = 1;
+  bool step = false;
+  uint64_t max_cycles = 5000000;
+  double read_error_rate = 0.0;
+  double write_error_rate = 0.0;
+  double flush_rate = 0.0;
+  int64_t reset_at = -1;
+  bool stats = false;
+  bool wrong_path = true;
+  bool keep_going = false;  // report every error, not only the first
+  bool model_only = false;  // Spike only supplies the program flow
+  uint64_t mem_base = 0x80000000;  // Spike's default memory
+  uint64_t mem_size = 0x80000000;
+};
+
+// Instruction offered on the dispatch port
+struct DispatchSlot {
+  bool valid = false;
+  bool junk = false;  // wrong-path instruction the unit must discard
+  bool probe = false;
+  Dispatch payload{};
+  bool epoch = false;
+};
+
+struct Expected {
+  size_t event;  // index into the log, or SIZE_MAX for the reset probe
+  Response model;
+  uint64_t dispatched_at;
+};
+
+class Harness {
+ public:
+  explicit Harness(const Options& options);
+  ~Harness();
+
+  // Runs the whole program. Returns the exit status and prints one line.
+  int run();
+
+ private:
+  // SETUP
+  std::string load();
+  void restart();
+
+  // CYCLE
+  void drive_inputs();
+  void sample_and_clock();
+  void process_transfers();
+  void check_reset_outputs();
+
+  // CORE PLAYER
+  void advance_player();
+  bool dispatch_event(size_t index);
+  bool apply_store(const Event& e);
+  bool context_ready(const Event& e);
+  void schedule_wrong_path(size_t index);
+  void check_response();
+  bool unit_idle() const;
+
+  // CHECKS
+  void compare_model_with_spike(const Event& e, const Response& predicted);
+  void compare_idle_state(const char* where);
+  void fail(const std::string& reason);
+  bool stopped() const;
+  bool translate(const Context& context, Sv39& mmu, uint64_t va, bool store, uint64_t& pa);
+  void read_counters();
+  void print_stats();
+
+  bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  bool poisoned(uint64_t line, uint64_t salt, double rate) const;
+
+  Options options_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vkok_vpu> top_;
+  std::unique_ptr<VerilatedVcdC> vcd_;
+
+  unsigned vlenb_;
+  CommitLog log_;
+  ElfImage image_;
+
+  // DUT side: AXI memory and the MMU that walks it
+  SparseMemory dut_mem_;
+  std::unique_ptr<AxiMemory> axi_;
+  std::unique_ptr<Sv39> dut_mmu_;
+  Context mmu_context_;
+  bool mmu_context_valid_ = false;
+
+  // Reference model side
+  class ModelView;
+  SparseMemory model_mem_;
+  std::unique_ptr<ModelView> model_view_;
+  std::unique_ptr<Sv39> model_mmu_;
+  std::unique_ptr<Model> model_;
+  std::unique_ptr<Sv39> spike_mmu_;  // translates the log's addresses
+
+  // Spike's architectural view
+  std::vector<std::vector<uint8_t>> spike_regs_;
+  std::map<uint64_t, uint8_t> spike_bytes_;  // stored bytes awaiting comparison
+  bool spike_checks_ = true;
+
+  // player state
+  size_t next_ = 0;
+  std::deque<Expected> pending_;
+  DispatchSlot slot_;
+  std::deque<DispatchSlot> wrong_path_;
+  bool epoch_ = false;
+  bool vxsat_ = false;
+  unsigned gap_ = 0;
+  bool memory_since_quiet_ = false;
+  bool flush_needed_ = false;
+  bool compare_needed_ = false;  // compare at the next idle point
+  bool must_compare_ = false;    // and dispatch nothing until then
+  bool probe_sent_ = false;
+  uint64_t last_dispatch_cycle_ = 0;
+
+  // port state
+  struct Invalidate {
+    uint64_t line;
+    bool all;
+  };
+  std::deque<Invalidate> invalidates_;
+  bool flush_valid_ = false;
+  bool mmu_busy_ = false;
+  uint64_t mmu_answer_at_ = 0;
+  Walk mmu_walk_{};
+  bool resp_ready_ = false;
+  bool mmu_req_ready_ = false;
+  unsigned counter_index_ = 0;
+
+  // reset
+  uint64_t cycle_ = 0;
+  uint64_t reset_until_ = 0;
+  uint64_t reset_started_ = 0;
+  uint64_t reset_released_ = 0;
+  bool in_reset_ = true;
+  bool reset_done_ = false;
+  bool dispatch_ready_seen_ = false;
+  bool mid_reset_done_ = false;
+
+  // sampled outputs of the current cycle
+  struct Sample {
+    bool dispatch_fire, resp_fire, mmu_req_fire, flush_fire, inval_fire;
+    bool dispatch_ready, inval_ready, resp_valid;
+    unsigned resp_kind, resp_cause;
+    uint64_t resp_data, resp_tval;
+    uint32_t resp_vstart;
+    bool resp_vxsat;
+    uint64_t mmu_vpn;
+    bool mmu_store, mmu_req_valid;
+    bool busy, stores_pending, loads_pending;
+    bool bus_error_valid, bus_error_write;
+    uint64_t bus_error_addr;
+    bool trace_valid;
+    unsigned trace_kind;
+    uint64_t trace_line;
+    unsigned trace_touch;
+    bool trace_temporal;
+    uint64_t counter_value;
+    AxiRequest axi;
+    bool resp, mmu;  // offered and not yet accepted
+  } s_{}, held_{};
+  bool last_busy_ = true;
+  bool last_stores_pending_ = true;
+  bool last_loads_pending_ = true;
+
+  // checks of the trace and error ports
+  struct Tour {
+    unsigned touch;
+    bool temporal;
+  };
+  std::map<uint64_t, Tour> tours_;
+  uint64_t tour_classes_[4] = {};  // NTNS, NTS, TNS, TS
+  uint64_t tours_replaced_ = 0;
+  uint64_t bus_errors_seen_ = 0;
+
+  // results
+  std::string failure_;
+  uint64_t failures_ = 0;
+  bool hung_ = false;
+  uint64_t responses_ = 0;
+  uint64_t traps_ = 0;
+  uint64_t dispatched_ = 0;
+  uint64_t discarded_ = 0;
+  uint64_t mmu_requests_ = 0;
+  uint64_t flushes_ = 0;
+  uint64_t compares_ = 0;
+  uint64_t elements_ = 0;
+  uint64_t first_dispatch_ = 0;
+  uint64_t last_response_ = 0;
+  AxiCounts axi_base_;
+  uint64_t counters_[16] = {};
+  bool counters_read_ = false;
+};
+
+}  // namespace kok

@@ -1,0 +1,123 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "harness.h"
+#include "verilated.h"
+
+namespace {
+
+void usage() {
+  std::printf(
+      "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
+      "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
+      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--vcd F] [--stats]\n");
+}
+
+bool probability(const char* text, double& value) {
+  char* end;
+  value = std::strtod(text, &end);
+  return *end == 0 && value >= 0 && value <= 1;
+}
+
+bool number(const char* text, uint64_t& value) {
+  char* end;
+  value = std::strtoull(text, &end, 0);
+  return *end == 0 && *text != 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  kok::Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string name = argv[i];
+    if (name == "--stats") {
+      options.stats = true;
+      continue;
+    }
+    if (name == "--no-wrong-path") {
+      options.wrong_path = false;
+      continue;
+    }
+    if (name == "--keep-going") {
+      options.keep_going = true;
+      continue;
+    }
+    if (name == "-h" || name == "--help") {
+      usage();
+      return 0;
+    }
+    if (i + 1 >= argc) {
+      std::printf("kok_sim: FAIL option %s needs a value\n", name.c_str());
+      return 2;
+    }
+    const char* value = argv[++i];
+    uint64_t n = 0;
+    bool ok = true;
+    if (name == "--elf") {
+      options.elf = value;
+    } else if (name == "--commits") {
+      options.commits = value;
+    } else if (name == "--vcd") {
+      options.vcd = value;
+    } else if (name == "--l2-latency") {
+      ok = number(value, n) && n >= 1 && n <= 100000;
+      options.latency = unsigned(n);
+    } else if (name == "--backpressure") {
+      ok = probability(value, options.backpressure) && options.backpressure < 1;
+    } else if (name == "--seed") {
+      ok = number(value, options.seed);
+    } else if (name == "--mode") {
+      ok = std::strcmp(value, "step") == 0 || std::strcmp(value, "stream") == 0;
+      options.step = std::strcmp(value, "step") == 0;
+    } else if (name == "--max-cycles") {
+      ok = number(value, options.max_cycles) && options.max_cycles > 0;
+    } else if (name == "--rerr-rate") {
+      ok = probability(value, options.read_error_rate);
+    } else if (name == "--werr-rate") {
+      ok = probability(value, options.write_error_rate);
+    } else if (name == "--flush-rate") {
+      ok = probability(value, options.flush_rate);
+    } else if (name == "--ref") {
+      ok = std::strcmp(value, "model") == 0 || std::strcmp(value, "both") == 0;
+      options.model_only = std::strcmp(value, "model") == 0;
+    } else if (name == "--mem") {
+      char* end;
+      options.mem_base = std::strtoull(value, &end, 0);
+      ok = *end == ':';
+      if (ok) {
+        options.mem_size = std::strtoull(end + 1, &end, 0);
+        ok = *end == 0 && options.mem_size > 0;
+      }
+    } else if (name == "--reset-at") {
+      ok = number(value, n);
+      options.reset_at = int64_t(n);
+    } else {
+      std::printf("kok_sim: FAIL unknown option %s\n", name.c_str());
+      usage();
+      return 2;
+    }
+    if (!ok) {
+      std::printf("kok_sim: FAIL bad value %s for %s\n", value, name.c_str());
+      return 2;
+    }
+  }
+  if (options.elf.empty() || options.commits.empty()) {
+    std::printf("kok_sim: FAIL --elf and --commits are required\n");
+    usage();
+    return 2;
+  }
+
+#if !VM_TRACE
+  if (!options.vcd.empty()) {
+    std::printf("kok_sim: FAIL --vcd needs a build with tracing\n");
+    return 2;
+  }
+#endif
+
+  kok::Harness harness(options);
+  return harness.run();
+}
