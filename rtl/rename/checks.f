@@ -1,0 +1,1 @@
+rtl/rename/kok_rename_check.sv

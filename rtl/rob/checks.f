@@ -1,0 +1,1 @@
+rtl/rob/kok_rob_check.sv
