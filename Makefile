@@ -1,0 +1,84 @@
+BUILD ?= large
+SEED ?= 1
+TESTS ?=
+
+ifeq ($(filter $(BUILD),large small),)
+$(error BUILD must be large or small, not '$(BUILD)')
+endif
+
+TOP := kok_vpu
+BUILD_DIR := build/$(BUILD)
+DESIGN_LIST := rtl/$(BUILD).f
+CHECK_LIST := rtl/checks.f
+
+.DEFAULT_GOAL := lint
+.PHONY: lint lint-verilator lint-slang elab test mutants
+
+# FRAGMENTS
+# Unit testbenches, the kok_sim harness and the test programs bring their
+# own rules. A missing harness or program fragment fails the test target
+# rather than skipping the top-level tests.
+UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
+UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MAKEFILES))
+include $(UNIT_MAKEFILES)
+-include dv/sim/sim.mk
+-include dv/tests/tests.mk
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD_DIR)/lint \
+	  rtl/lint/verilator.vlt -f $(DESIGN_LIST) -f $(CHECK_LIST)
+
+lint-slang:
+	slang -q -f rtl/lint/slang.f --top $(TOP) -f $(DESIGN_LIST) -f $(CHECK_LIST)
+
+# ELABORATION
+# TMPDIR is kept short because Yosys helpers hang under a long one.
+elab:
+	mkdir -p $(BUILD_DIR)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/yosys.log \
+	  -p 'tcl syn/elab.tcl $(DESIGN_LIST) $(TOP) $(BUILD_DIR)/elab/$(TOP).il'
+
+# TESTS
+test:
+	+@BUILD='$(BUILD)' SEED='$(SEED)' TESTS='$(TESTS)' UNITS='$(UNITS)' MAKE='$(MAKE)' \
+	  scripts/run_tests.sh
+
+# MUTANTS
+mutants:
+	+@MAKE='$(MAKE)' python3 dv/mutants/run.py --build $(BUILD) --seed $(SEED)
+
+# SYNTHESIS
+# The OpenROAD flow synthesizes the build from syn/config.mk into
+# build/$(BUILD)/syn, and OpenSTA times the netlist at the slow corner.
+# Every run starts from a clean synthesis so that a changed config, SDC or
+# script is never hidden by an older netlist.
+.PHONY: synth
+SYNTHESIS_DIR := $(BUILD_DIR)/syn
+SYNTHESIS_RESULTS := $(SYNTHESIS_DIR)/results/asap7/$(TOP)/base
+SYNTHESIS_REPORTS := $(SYNTHESIS_DIR)/reports/asap7/$(TOP)/base
+SYNTHESIS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTHESIS_DIR) \
+  BUILD=$(BUILD) NUM_CORES=2
+
+# The RAM wrappers are synthesized as flops until they map to macros, and
+# the largest array (64 x 512 load queue slots on the large build) is past
+# the flow's limit of 4,096 bits. The limit is raised for this target only,
+# so its figures are a pre-layout estimate.
+SYNTHESIS_MEMORY_MAX_BITS := 32768
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(SYNTHESIS_FLOW) clean_synth
+	TMPDIR=/tmp $(SYNTHESIS_FLOW) SYNTH_MEMORY_MAX_BITS=$(SYNTHESIS_MEMORY_MAX_BITS) synth
+	rm -rf $(SYNTHESIS_REPORTS)/timing
+	TIMING_LIBS="$$($(SYNTHESIS_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	TIMING_NETLIST=$(SYNTHESIS_RESULTS)/1_2_yosys.v TIMING_TOP=$(TOP) \
+	TIMING_SDC=syn/constraint.sdc TIMING_REPORTS=$(SYNTHESIS_REPORTS)/timing \
+	  sta -no_splash -exit -threads 2 syn/timing.tcl > $(SYNTHESIS_DIR)/timing.log 2>&1 \
+	  || { tail -20 $(SYNTHESIS_DIR)/timing.log; exit 1; }
+	python3 scripts/timing_report.py --stat $(SYNTHESIS_REPORTS)/synth_stat.txt \
+	  --timing $(SYNTHESIS_REPORTS)/timing > $(SYNTHESIS_DIR)/summary.txt; \
+	  status=$$?; cat $(SYNTHESIS_DIR)/summary.txt; exit $$status

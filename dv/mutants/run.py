@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import table
+
+SETTLED = ("equivalent", "waived")
+MAX_WAIVED = 2
+
+# Verilator and make print these only when a build stops, never when a
+# simulation fails a check.
+BUILD_ERRORS = ("Exiting due to", "No rule to make target")
+
+
+def joined_units(path):
+    if not path.exists():
+        return set()
+    units = set()
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            units.add(line.split()[0])
+    return units
+
+
+def copy_repository(root, work):
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(
+        root, work, symlinks=True,
+        ignore=lambda folder, names: [
+            name for name in names
+            if Path(folder) == root and name in ("build", "tests", ".git")
+        ],
+    )
+
+
+def run_make(work, target, build, seed, log, timeout):
+    command = [os.environ.get("MAKE", "make"), "--no-print-directory", "-C", str(work)]
+    command += shlex.split(target) + [f"BUILD={build}", f"SEED={seed}"]
+    start = time.monotonic()
+    with log.open("w") as stream:
+        stream.write(" ".join(command) + "\n")
+        stream.flush()
+        try:
+            process = subprocess.run(
+                command, stdout=stream, stderr=subprocess.STDOUT, timeout=timeout,
+                stdin=subprocess.DEVNULL,
+            )
+            status = process.returncode
+        except subprocess.TimeoutExpired:
+            status = None
+    return status, time.monotonic() - start
+
+
+def parses(work, build):
+    """Whether slang accepts the design as it stands in the copy."""
+    command = ["slang", "-q", "-Wnone", "--ignore-unknown-modules", "-f", f"rtl/{build}.f"]
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def locate(lines, row):
+    """Index of the row's line, following it if the file has moved."""
+    def code(text):
+        return text.split("//", 1)[0].strip()
+
+    number = int(row["line"]) - 1
+    if 0 <= number < len(lines) and code(lines[number]) == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if code(text) == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def mutate(line, row):
+    indent = line[: len(line) - len(line.lstrip())]
+    code = line.split("//", 1)[0].rstrip()
+    comment = line[len(code):]
+    return indent + row["new"] + comment
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutant table on a copy of the repository.")
+    parser.add_argument("--build", default="large")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--root", type=Path, default=Path("."))
+    parser.add_argument("--ids", nargs="*", default=None)
+    parser.add_argument("--record", action="store_true",
+                        help="write each result into the table and drop rows that did not build")
+    args = parser.parse_args()
+
+    root = args.root.resolve()
+    folder = root / "dv" / "mutants"
+    table_path = folder / "mutants.tsv"
+    rows = table.read(table_path)
+    joined = joined_units(folder / "joined.list")
+
+    # Waivers are capped and each one needs its reason.
+    problems = []
+    waived = [row for row in rows if row["status"] == "waived"]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    for row in rows:
+        if row["status"] in SETTLED and not row["note"].strip():
+            problems.append(f"{row['id']} is {row['status']} without a reason in its note")
+
+    selected = [
+        row for row in rows
+        if row["unit"] in joined and (args.ids is None or row["id"] in args.ids)
+    ]
+    to_run = [row for row in selected if row["status"] not in SETTLED]
+    if not selected:
+        problems.append("no row of a joined unit is in the table")
+
+    out = root / "build" / args.build / "mutants"
+    logs = out / "logs"
+    work = out / "repo"
+    results = {}
+
+    if to_run:
+        print(f"mutants: copying the repository to {work}")
+        copy_repository(root, work)
+        logs.mkdir(parents=True, exist_ok=True)
+
+        clean_parse, parse_log = parses(work, args.build)
+        if not clean_parse:
+            problems.append(f"slang rejects the unmutated design:\n{parse_log}")
+
+        # Every catching test must pass on the unmutated copy first.
+        baseline = {}
+        for test in sorted({row["test"] for row in to_run}):
+            log = logs / f"baseline-{test.replace(' ', '_')}.log"
+            status, seconds = run_make(work, test, args.build, args.seed, log, 3600)
+            baseline[test] = seconds if status == 0 else None
+            state = f"passed in {seconds:.0f} s" if status == 0 else "FAILED"
+            print(f"mutants: baseline {test} {state}, log {log}")
+
+        for row in to_run:
+            path = work / row["file"]
+            original = path.read_text()
+            lines = original.split("\n")
+            index = locate(lines, row)
+            log = logs / f"{row['id']}.log"
+            if baseline[row["test"]] is None:
+                status = "no-baseline"
+            elif index is None:
+                status = "line-gone"
+            else:
+                lines[index] = mutate(lines[index], row)
+                path.write_text("\n".join(lines))
+                try:
+                    parsed, parse_log = parses(work, args.build) if clean_parse else (True, "")
+                    if not parsed:
+                        log.write_text(parse_log)
+                        status = "not-built"
+                    else:
+                        limit = max(120.0, 5 * baseline[row["test"]])
+                        code, _ = run_make(work, row["test"], args.build, args.seed, log, limit)
+                        text = log.read_text(errors="replace")
+                        if code is None:
+                            status = "timeout"
+                        elif code == 0:
+                            status = "survived"
+                        elif any(marker in text for marker in BUILD_ERRORS):
+                            status = "not-built"
+                        else:
+                            status = "killed"
+                finally:
+                    path.write_text(original)
+            results[row["id"]] = status
+            where = f"{row['file']}:{index + 1 if index is not None else row['line']}"
+            print(f"{status:12} {row['id']} {where} {row['operator']}: {row['new']}")
+
+    # RESULTS
+    for row in selected:
+        if row["status"] in SETTLED:
+            print(f"{row['status']:12} {row['id']} {row['note']}")
+    counts = {}
+    for status in results.values():
+        counts[status] = counts.get(status, 0) + 1
+    settled = sum(1 for row in selected if row["status"] in SETTLED)
+    failing = sum(counts.get(name, 0) for name in ("survived", "timeout", "no-baseline"))
+    dropped = counts.get("not-built", 0) + counts.get("line-gone", 0)
+
+    if args.record and results:
+        kept = []
+        for row in rows:
+            status = results.get(row["id"])
+            if status in ("not-built", "line-gone"):
+                print(f"mutants: dropped {row['id']} from the table ({status})")
+                continue
+            if status:
+                row["status"] = status
+            kept.append(row)
+        table.write(table_path, kept)
+
+    for problem in problems:
+        print(f"ERROR  {problem}")
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(f"mutants: {summary or 'none run'}, {settled} equivalent or waived, {dropped} to drop")
+    print(f"{counts.get('killed', 0) + settled} passed, {failing + len(problems)} failed")
+    sys.exit(1 if failing or problems else 0)
+
+
+if __name__ == "__main__":
+    main()
