@@ -205,7 +205,7 @@ module kok_decoder
   logic masked_keeps;
 
   assign whole_evl = VL_W'((VLENB << whole_log) >> dst_eew[1:0]);
-  assign mask_evl = VL_W'((VL_W + 3)'(vl) + (VL_W + 3)'(7) >> 3);
+  assign mask_evl = VL_W'(((VL_W + 3)'(vl) + (VL_W + 3)'(7)) >> 3);
   assign step_eew = (cls.shape == SHAPE_CHAIN) ? sew_log : dst_eew;
 
   // Merge and carry forms read v0 as an operand, so every body element is written.

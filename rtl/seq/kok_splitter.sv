@@ -15,10 +15,10 @@ module kok_splitter
     output logic busy
 );
 
-  function automatic logic [AREG_W-1:0] offset(reg_step_t step, logic [UOP_IDX_W-1:0] position);
+  function automatic logic [AREG_W-1:0] offset(reg_step_t step, logic [UOP_IDX_W-1:0] register);
     if (step.fixed) return '0;
-    if (step.down) return AREG_W'(position >> step.amount);
-    return AREG_W'(position) << step.amount;
+    if (step.down) return AREG_W'(register >> step.amount);
+    return AREG_W'(register) << step.amount;
   endfunction
 
   // INSTRUCTION REGISTER
