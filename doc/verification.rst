@@ -26,8 +26,8 @@ The harness follows the core's rules of the interface specification:
 
 - A random gap of zero to four cycles is left between dispatches.
 - After a fault-only-first load, or an instruction that traps on Spike or in the model, nothing more is dispatched until its response. After a trap response the harness goes on with the next instruction of the log, as a handler that skips the instruction would.
-- The epoch bit flips when a trap response is accepted. After an instruction that the model predicts to trap, one or two younger instructions from later in the log are sometimes offered with the old epoch (``--no-wrong-path`` turns this off). They must have no effect and get no response. A trap response is held back for one cycle if it would be accepted in the same cycle as such an instruction, because the two handshakes in one cycle leave the epoch comparison undefined.
-- A scalar store waits until ``status_loads_pending`` and ``status_stores_pending`` are both low, sampled at least one cycle after the last dispatch. The store is then applied to memory, and its line address is sent on the invalidate port before the next vector instruction.
+- The epoch bit flips when a trap response is accepted. After an instruction that the model predicts to trap, one or two younger instructions from later in the log are sometimes offered with the old epoch (``--no-wrong-path`` turns this off). They must have no effect and get no response. ``dispatch_ready`` must be low in every cycle in which a trap response is offered, so such an instruction is never accepted together with the trap response.
+- A scalar store waits for the responses of the older vector memory instructions, and then until ``status_loads_pending`` and ``status_stores_pending`` are both low in a cycle after the last of those responses. The harness does not track which addresses overlap, so it waits for every older vector memory instruction. The store is then applied to memory, and its line address is sent on the invalidate port before the next vector instruction.
 - Before a vector memory instruction whose ``satp``, privilege mode, SUM or MXR differs from the MMU's, and after ``sfence.vma``, the harness waits until the unit is idle and sends a flush.
 - A read of ``vxsat`` or ``vcsr`` by the core waits for every older response, and the value Spike read must equal the OR of the ``resp_vxsat`` bits since the last write of ``vxsat``.
 
@@ -52,7 +52,7 @@ Checks
      - Every dispatch
      - Spike
    * - All 32 vector registers, read through the backdoor
-     - Step mode after every instruction, stream mode at every idle point and after every trap
+     - Step mode after every instruction, stream mode at every idle point and after every trap, and at the end
      - Model and Spike
    * - Every memory page written since the last check
      - Same as registers
@@ -60,9 +60,9 @@ Checks
    * - Every byte stored on Spike since the last check
      - Same as registers
      - AXI memory
-   * - Counters 0, 1, 3, 12, 13 and 15 (14 on the large build)
+   * - Counters 0, 1, 3, 12, 13, 14 and 15
      - End of the run
-     - Harness counts
+     - Harness counts, with counter 14 equal to the number of failed transactions
    * - Outputs and ready signals during reset and register zeroing
      - Reset
      - Interface specification
@@ -72,17 +72,30 @@ Checks
    * - Burst length, size, type, alignment, ID range, IDs not reused, WLAST, writes outstanding, read and write of one line never outstanding together
      - Every AXI transfer
      - Interface specification
-   * - One MMU request outstanding, flush accepted only with no translation in progress
+   * - One MMU request outstanding, none raised in the cycle of a response, flush accepted only with no translation in progress
      - Every cycle
      - Interface specification
-   * - Bus error pulses name a line and direction that got an error response
-     - Every pulse
+   * - ``dispatch_ready`` low while a trap response is offered
+     - Every cycle
+     - Interface specification
+   * - Pending flags high while a read or write is on the bus, once every vector memory instruction has responded in an earlier cycle
+     - Every cycle
      - AXI model
+   * - Exactly one bus error pulse for each failed transaction, naming its line and direction
+     - Every pulse and end of the run
+     - AXI model
+   * - Assertions of the design
+     - Every cycle
+     - Checker modules of ``rtl/checks.f``
    * - Trace hits and evictions follow an allocation, the touch bitmap only grows within a tour
      - Every trace event
      - Interface specification
 
-Registers are compared only in builds whose RTL exports ``kok_backdoor_read_vreg`` from ``TOP.kok_vpu.u_backdoor``. The make fragment detects the export, and a build without it says so on its closing line.
+Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles into every build with ``KOK_SIM_BACKDOOR`` defined. It is bound into ``kok_vpu`` and reads each architectural register through the rename map from the lane banks. A build in which the scope ``TOP.kok_vpu.u_backdoor`` is missing fails at the first comparison.
+
+A response can arrive before the instruction has written its registers, and ``status_busy`` does not cover those writes. When the registers differ from the model at an idle point, the harness therefore dispatches nothing and reads them again every cycle, and reports the difference only if it is still there after 256 cycles. ``--stats`` shows how many comparisons needed this and the longest wait. We checked on a copy of the harness that a wrong expected byte in one register is reported, in step mode after the fourth instruction and in stream mode at the end of the log, and that ``status_stores_pending`` read as always low is reported by the pending flag check in ``mem_order``.
+
+Simulation time is the cycle number, so an assertion message of the design names the cycle. The first failed assertion ends the run with ``kok_sim: FAIL`` at that cycle. With ``+verilator+error+limit+N`` the run goes on past the first N-1 failed assertions, which is useful for seeing whether a failed assertion also corrupts data.
 
 Memory and MMU models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -152,7 +165,10 @@ Options
      - Waveform file
    * - ``--stats``
      - off
-     - Print counters, cycles, elements per cycle and tour classes
+     - Print counters, cycles, elements per cycle, tour classes and register comparisons
+   * - ``+verilator+...``
+     - none
+     - Passed to the Verilator context, for example ``+verilator+error+limit+N``
 
 ``kok_sim`` exits with 0 only when every check passed, and prints one closing line that starts with ``kok_sim: PASS`` or ``kok_sim: FAIL`` and the first failure. A response that does not arrive within 200,000 cycles of the last one is a failure as well.
 
@@ -281,7 +297,7 @@ Spike is the reference wherever it defines the unit's outcome. It does not in th
 
 Access faults come from physical holes. Spike has memory only from 0x80000000 to 0xFFFFFFFF, so the memory given to the model and to the walker must report the same holes through ``PhysMem::accessible``, or ``access_fault`` cannot match Spike.
 
-``misaligned`` and ``unimplemented`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access. Both runs are in ``known_failing.list`` until ``kok_sim`` has that mode.
+``misaligned`` and ``unimplemented`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access. ``kok_sim --ref model`` does the same against the RTL.
 
 Results
 ~~~~~~~
@@ -301,3 +317,45 @@ These were run on the model and the test programs alone, without RTL:
      - 19 programs, no mismatch against Spike
    * - ``make tests-replay BUILD=small``
      - 19 programs, no mismatch against Spike
+
+We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and ``--seed 1``, in the same way as ``make test`` runs them. ``make test`` itself was not run. Every line fails at cycle 8, because ``inval_ready`` is high in the first cycle after reset while the registers are still being zeroed (``dispatch_ready`` rises at cycle 40). We ran every line again with ``--keep-going`` to see the checks after that one, and with ``+verilator+error+limit+1000000`` for the random programs, to see whether a failed assertion also corrupts data. The table uses these marks:
+
+- R: the reset check above fails, and every other check passes.
+- A: the issue checker assertion ``a_not_ready_early`` fails, first at the cycle given.
+- D: the memory compared at an idle point differs from the model and Spike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Large
+     - Small
+   * - ``sew_lmul``, ``arith_ops``, ``mem_order``, ``scalar_move``, ``illegal``, ``page_fault``, ``access_fault``, ``unimplemented``, ``misaligned``, ``stream`` and ``axi_errors``, every line
+     - R
+     - R
+   * - ``rand_1``
+     - R, A (1285)
+     - R, A (1353)
+   * - ``rand_2 --l2-latency 40 --backpressure 0.2``
+     - R, A (999)
+     - R, A (658), D
+   * - ``rand_3 --mode step``
+     - R
+     - R
+   * - ``rand_4 --backpressure 0.5``
+     - R
+     - R, A (875), D
+   * - ``rand_5``
+     - R, A (1671)
+     - R, A (3022)
+   * - ``rand_6 --l2-latency 40 --backpressure 0.2``
+     - R, A (1861)
+     - R, A (2187)
+   * - ``rand_7 --mode step``
+     - R
+     - R
+   * - ``rand_8 --l2-latency 40``
+     - R, A (1193)
+     - R, A (1268)
+
+Seeds 2 and 3 give the same picture on both builds. Assertion A fails in every random program run in stream mode, except ``rand_4`` and seed 2 of ``rand_8`` on the large build, and never in step mode. Data differs in ``rand_5`` seed 3 on the large build and in ``rand_4`` seed 3 on the small build as well. With ``--mode step`` and seed 1, every random program passes every check apart from R on both builds. With ``--keep-going`` the whole list took 54 seconds on the large build and 8 seconds on the small one, where the random programs stop at their first failed assertion.

@@ -125,11 +125,9 @@ std::string AxiMemory::observe(const AxiRequest& request, uint64_t cycle) {
     Read& read = reads_[presenting_];
     read.beats_sent++;
     counts_.read_beats++;
+    if (read.error && read.beats_sent == 1) errors_sent_.push_back({read.address / kLineBytes, false});
     if (read.beats_sent == beats_per_line_) {
-      if (read.error) {
-        counts_.read_errors++;
-        errors_sent_.push_back({read.address / kLineBytes, false});
-      }
+      if (read.error) counts_.read_errors++;
       id_busy_[read.id] = false;
       reads_.erase(reads_.begin() + presenting_);
     }

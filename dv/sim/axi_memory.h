@@ -84,8 +84,10 @@ class AxiMemory {
   bool idle() const { return reads_.empty() && writes_.empty() && responses_.empty() && early_beats_.empty(); }
   const AxiCounts& counts() const { return counts_; }
   unsigned reads_in_flight() const { return unsigned(reads_.size()); }
+  bool writes_in_flight() const { return !writes_.empty() || !responses_.empty() || !early_beats_.empty(); }
 
-  // Line address and direction of every error response sent
+  // Line address and direction of every failed transaction, entered at its
+  // first error beat or its error B
   struct ErrorRecord {
     uint64_t line;
     bool write;

@@ -35,6 +35,7 @@ constexpr unsigned kMmuLatencyMax = 8;
 constexpr unsigned kWrongPathMax = 2;
 constexpr unsigned kWrongPathLookahead = 256;
 constexpr uint64_t kStallLimit = 200000;  // cycles without a response while one is owed
+constexpr uint64_t kSettleLimit = 256;    // cycles for register writes to land after the unit goes idle
 
 enum CounterIndex {
   CNT_CYCLES = 0,
@@ -131,9 +132,11 @@ class Harness::ModelView : public PhysMem {
 Harness::Harness(const Options& options) : options_(options), rng_(options.seed) {
   vlenb_ = KOK_VLEN / 8;
   context_.reset(new VerilatedContext);
+  if (options_.argc > 0) context_->commandArgs(options_.argc, options_.argv);
   context_->randReset(2);
   context_->randSeed(int(options_.seed & 0x7fffffff));
   context_->debug(0);
+  context_->fatalOnError(false);
   top_.reset(new Vkok_vpu(context_.get()));
 
   AxiConfig axi;
@@ -188,7 +191,7 @@ void Harness::fail(const std::string& reason) {
   if (options_.keep_going && failures_ <= 20) std::printf("kok_sim: error %s\n", text.c_str());
 }
 
-bool Harness::stopped() const { return hung_ || (!failure_.empty() && !options_.keep_going); }
+bool Harness::stopped() const { return hung_ || assertion_failed_ || (!failure_.empty() && !options_.keep_going); }
 
 // SETUP
 std::string Harness::load() {
@@ -229,6 +232,10 @@ void Harness::restart() {
   held_ = Sample();
   responses_ = traps_ = mmu_requests_ = 0;
   bus_errors_seen_ = 0;
+  errors_base_ = axi_->errors_sent().size();
+  errors_reported_.assign(errors_base_, true);
+  settle_since_ = UINT64_MAX;
+  last_memory_response_ = 0;
   axi_base_ = axi_->counts();
   dispatch_ready_seen_ = false;
 }
@@ -265,6 +272,7 @@ void Harness::drive_inputs() {
   top_->mmu_resp_writable = answer && mmu_walk_.writable;
   top_->mmu_resp_fault = answer ? mmu_walk_.fault : 0;
   if (answer) mmu_busy_ = false;
+  mmu_answered_ = answer;
   if (!in_reset_ && !flush_valid_ && chance(options_.flush_rate)) flush_valid_ = true;
   top_->mmu_flush_valid = flush_valid_ && !in_reset_;
 
@@ -295,17 +303,10 @@ void Harness::drive_inputs() {
 }
 
 void Harness::sample_and_clock() {
+  // Simulation time is the cycle number, so assertion messages name the cycle.
+  context_->time(cycle_);
   top_->clk = 0;
   top_->eval();
-
-  // A wrong-path instruction accepted with the trap response would match the
-  // unit's epoch, so the response is held back for that one cycle.
-  if (slot_.valid && slot_.junk && top_->dispatch_ready && top_->resp_valid && top_->resp_ready &&
-      top_->resp_kind == RESP_TRAP) {
-    top_->resp_ready = 0;
-    resp_ready_ = false;
-    top_->eval();
-  }
 #if VM_TRACE
   if (vcd_) vcd_->dump(2 * cycle_);
 #endif
@@ -374,6 +375,12 @@ void Harness::sample_and_clock() {
 #if VM_TRACE
   if (vcd_) vcd_->dump(2 * cycle_ + 1);
 #endif
+
+  // An assertion of the design stops the run after its message.
+  if (context_->gotError() && !assertion_failed_) {
+    fail("assertion failed in the design, see the %Error line above");
+    assertion_failed_ = true;
+  }
 }
 
 void Harness::check_reset_outputs() {
@@ -403,6 +410,8 @@ void Harness::process_transfers() {
   }
 
   // DISPATCH
+  if (s.dispatch_ready && s.resp_valid && s.resp_kind == RESP_TRAP)
+    fail("dispatch_ready high while a trap response is offered");
   if (s.dispatch_fire) {
     if (slot_.junk) discarded_++;
     slot_.valid = false;
@@ -434,6 +443,7 @@ void Harness::process_transfers() {
 
   // MMU
   if (s.mmu_req_valid && mmu_busy_) fail("second MMU request raised before the response to the first");
+  if (s.mmu_req_valid && mmu_answered_) fail("MMU request raised in the cycle of the response to the previous one");
   if (s.mmu_req_fire) {
     mmu_requests_++;
     Walk w = dut_mmu_->walk(s.mmu_vpn, s.mmu_store);
@@ -455,15 +465,34 @@ void Harness::process_transfers() {
   std::string error = axi_->observe(s.axi, cycle_);
   if (!error.empty()) fail("AXI: " + error);
 
+  // PENDING FLAGS
+  // Once every vector memory instruction has responded in an earlier cycle,
+  // a low flag means that none of its transactions is left on the bus. A
+  // transfer that completes in this cycle is already gone from the model.
+  if (!memory_unresponded() && last_memory_response_ < cycle_) {
+    if (!s.loads_pending && (axi_->reads_in_flight() > 0 || s.axi.arvalid))
+      fail("status_loads_pending low with a read outstanding and every vector memory instruction responded");
+    if (!s.stores_pending && (axi_->writes_in_flight() || s.axi.awvalid || s.axi.wvalid))
+      fail("status_stores_pending low with a write outstanding and every vector memory instruction responded");
+  }
+
   // BUS ERRORS
+  // Every failed transaction gets exactly one pulse, at or after its first
+  // error beat or its error B.
+  const auto& sent = axi_->errors_sent();
+  errors_reported_.resize(sent.size(), false);
   if (s.bus_error_valid) {
     bus_errors_seen_++;
-    bool known = false;
-    for (auto& e : axi_->errors_sent())
-      if (e.line == s.bus_error_addr / AxiMemory::kLineBytes && e.write == s.bus_error_write) known = true;
-    if (!known)
-      fail(std::string("bus error reported for ") + (s.bus_error_write ? "write" : "read") + " of " +
-           hex(s.bus_error_addr) + " which got no error response");
+    bool matched = false;
+    for (size_t i = errors_base_; i < sent.size() && !matched; i++)
+      if (!errors_reported_[i] && sent[i].line == s.bus_error_addr / AxiMemory::kLineBytes &&
+          sent[i].write == s.bus_error_write) {
+        errors_reported_[i] = true;
+        matched = true;
+      }
+    if (!matched)
+      fail(std::string("bus error pulse for a ") + (s.bus_error_write ? "write" : "read") + " of " +
+           hex(s.bus_error_addr) + " with no unreported error response");
   }
   if (!axi_->errors_sent().empty() && spike_checks_) {
     spike_checks_ = false;
@@ -504,6 +533,12 @@ bool Harness::unit_idle() const {
   return pending_.empty() && !slot_.valid && wrong_path_.empty() && !last_busy_ && last_dispatch_cycle_ < cycle_;
 }
 
+bool Harness::memory_unresponded() const {
+  for (auto& p : pending_)
+    if (p.event != SIZE_MAX && is_vector_memory(log_.events[p.event].insn)) return true;
+  return false;
+}
+
 bool Harness::translate(const Context& context, Sv39& mmu, uint64_t va, bool store, uint64_t& pa) {
   mmu.set_satp(context.satp);
   mmu.set_mode(context.priv, context.sum, context.mxr);
@@ -520,10 +555,13 @@ bool Harness::translate(const Context& context, Sv39& mmu, uint64_t va, bool sto
 }
 
 bool Harness::apply_store(const Event& e) {
-  // A scalar store waits for the unit's loads and stores, then invalidates
-  // the line in the buffer before the next vector load.
+  // A scalar store waits for the responses of the older vector memory
+  // instructions, then for both pending flags sampled after the last of
+  // them, and invalidates its lines before the next vector instruction.
+  // Overlap is not tracked, so every older vector memory instruction counts.
   if (memory_since_quiet_) {
-    if (last_loads_pending_ || last_stores_pending_ || last_dispatch_cycle_ >= cycle_ - 1) return false;
+    if (memory_unresponded() || last_memory_response_ + 1 >= cycle_) return false;
+    if (last_loads_pending_ || last_stores_pending_) return false;
     memory_since_quiet_ = false;
   }
   for (auto& w : e.stores) {
@@ -585,7 +623,10 @@ void Harness::advance_player() {
   }
 
   if (compare_needed_ && unit_idle() && axi_->idle()) {
-    compare_idle_state(must_compare_ ? "trap or step" : "idle point");
+    if (!compare_idle_state(must_compare_ ? "trap or step" : "idle point")) {
+      must_compare_ = true;
+      return;
+    }
     compare_needed_ = false;
     must_compare_ = false;
   }
@@ -683,6 +724,7 @@ void Harness::check_response() {
   }
   Expected x = pending_.front();
   pending_.pop_front();
+  if (x.event != SIZE_MAX && is_vector_memory(log_.events[x.event].insn)) last_memory_response_ = cycle_;
   const Response& m = x.model;
   std::string where = x.event == SIZE_MAX ? std::string("reset probe")
                                           : "log line " + std::to_string(log_.events[x.event].line) + " (" +
@@ -792,33 +834,54 @@ void Harness::compare_model_with_spike(const Event& e, const Response& m) {
     }
 }
 
-void Harness::compare_idle_state(const char* why) {
-  compares_++;
+bool Harness::compare_idle_state(const char* why) {
   std::string where = std::string(why) + " after log line " +
                       (next_ == 0 ? std::string("0") : std::to_string(log_.events[next_ - 1].line));
 
   // REGISTERS
+  // A response can come before its registers are written, and status_busy
+  // does not cover the writes, so a mismatch is read again every cycle for
+  // up to kSettleLimit cycles before it counts.
 #ifdef KOK_SIM_BACKDOOR
-  svSetScope(svGetScopeFromName("TOP.kok_vpu.u_backdoor"));
+  svScope scope = svGetScopeFromName("TOP.kok_vpu.u_backdoor");
+  if (!scope) {
+    fail("register backdoor TOP.kok_vpu.u_backdoor not found");
+    return true;
+  }
+  svSetScope(scope);
   std::vector<svBitVecVal> words((KOK_VLEN + 31) / 32);
-  for (unsigned r = 0; r < 32; r++) {
+  std::string mismatch;
+  for (unsigned r = 0; r < 32 && mismatch.empty(); r++) {
     kok_backdoor_read_vreg(int(r), words.data());
     const uint8_t* model = model_->vreg(r);
     for (unsigned b = 0; b < vlenb_; b++) {
       uint8_t dut = uint8_t(words[b / 4] >> (8 * (b % 4)));
       if (dut != model[b]) {
-        fail(where + ": v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(dut) + ", model " +
-             hex(model[b]));
-        return;
+        mismatch = where + ": v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(dut) + ", model " +
+                   hex(model[b]);
+        break;
       }
       if (spike_checks_ && dut != spike_regs_[r][b]) {
-        fail(where + ": v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(dut) + ", Spike " +
-             hex(spike_regs_[r][b]));
-        return;
+        mismatch = where + ": v" + std::to_string(r) + " byte " + std::to_string(b) + " = " + hex(dut) + ", Spike " +
+                   hex(spike_regs_[r][b]);
+        break;
       }
     }
   }
+  if (!mismatch.empty()) {
+    if (settle_since_ == UINT64_MAX) settle_since_ = cycle_;
+    if (cycle_ - settle_since_ < kSettleLimit) return false;
+    fail(mismatch + " (still after " + std::to_string(kSettleLimit) + " idle cycles)");
+    settle_since_ = UINT64_MAX;
+    return true;
+  }
+  if (settle_since_ != UINT64_MAX) {
+    settled_late_++;
+    settle_max_ = std::max(settle_max_, cycle_ - settle_since_);
+    settle_since_ = UINT64_MAX;
+  }
 #endif
+  compares_++;
 
   // MEMORY AGAINST THE MODEL
   std::set<uint64_t> pages = dut_mem_.take_dirty();
@@ -831,7 +894,7 @@ void Harness::compare_idle_state(const char* why) {
       uint8_t y = model ? model[b] : 0;
       if (x != y) {
         fail(where + ": memory at " + hex(p * SparseMemory::kPageBytes + b) + " = " + hex(x) + ", model " + hex(y));
-        return;
+        return true;
       }
     }
   }
@@ -840,9 +903,10 @@ void Harness::compare_idle_state(const char* why) {
   for (auto& [pa, byte] : spike_bytes_)
     if (dut_mem_.read8(pa) != byte) {
       fail(where + ": memory at " + hex(pa) + " = " + hex(dut_mem_.read8(pa)) + ", Spike stored " + hex(byte));
-      return;
+      return true;
     }
   spike_bytes_.clear();
+  return true;
 }
 
 void Harness::read_counters() {
@@ -872,6 +936,8 @@ void Harness::print_stats() {
               a.max_reads_in_flight, span ? double(a.reads - axi_base_.reads) / double(span) : 0.0);
   std::printf("stats: mmu requests %" PRIu64 " flushes %" PRIu64 " bus errors reported %" PRIu64 "\n", mmu_requests_,
               flushes_, bus_errors_seen_);
+  std::printf("stats: register compares %" PRIu64 ", %" PRIu64 " settled late, at most %" PRIu64 " cycles\n",
+              compares_, settled_late_, settle_max_);
   std::printf("stats: tours NTNS %" PRIu64 " NTS %" PRIu64 " TNS %" PRIu64 " TS %" PRIu64 " open %zu reallocated %" PRIu64
               "\n",
               tour_classes_[0], tour_classes_[1], tour_classes_[2], tour_classes_[3], tours_.size(), tours_replaced_);
@@ -925,7 +991,12 @@ int Harness::run() {
   }
 
   if (!stopped() && cycle_ < options_.max_cycles) {
-    compare_idle_state("end of log");
+    while (!compare_idle_state("end of log")) {
+      drive_inputs();
+      sample_and_clock();
+      process_transfers();
+      cycle_++;
+    }
     read_counters();
 
     // COUNTERS AGAINST THE HARNESS
@@ -946,11 +1017,14 @@ int Harness::run() {
     if (counters_[CNT_CYCLES] + 32 < cycles || counters_[CNT_CYCLES] > cycles + 32)
       fail("counter cycles = " + std::to_string(counters_[CNT_CYCLES]) + ", harness counted about " +
            std::to_string(cycles));
-    if (AxiMemory::kLineBytes == sizeof(top_->axi_rdata) &&
-        counters_[CNT_BUS_ERRORS] != a.read_errors + a.write_errors)
-      fail("counter bus_errors = " + std::to_string(counters_[CNT_BUS_ERRORS]) + ", harness sent " +
-           std::to_string(a.read_errors + a.write_errors));
-    if (a.read_errors + a.write_errors > 0 && bus_errors_seen_ == 0) fail("error responses sent but none reported");
+    uint64_t failed_transactions = axi_->errors_sent().size() - errors_base_;
+    if (counters_[CNT_BUS_ERRORS] != failed_transactions)
+      fail("counter bus_errors = " + std::to_string(counters_[CNT_BUS_ERRORS]) + ", harness failed " +
+           std::to_string(failed_transactions) + " transactions");
+    uint64_t unreported = std::count(errors_reported_.begin(), errors_reported_.end(), false);
+    if (unreported > 0)
+      fail(std::to_string(unreported) + " of " + std::to_string(failed_transactions) +
+           " failed transactions got no bus error pulse");
   }
   if (failure_.empty() && image_.has_tohost && (!log_.tohost_written || log_.tohost_value != 1))
     fail("the program did not pass on Spike (tohost " +
@@ -962,8 +1036,9 @@ int Harness::run() {
                 failures_ > 1 ? (" (" + std::to_string(failures_) + " errors)").c_str() : "");
     return 1;
   }
-  std::printf("kok_sim: PASS %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles%s%s\n", dispatched_,
-              traps_, cycle_,
+  std::printf("kok_sim: PASS %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles, %" PRIu64
+              " state compares%s%s\n",
+              dispatched_, traps_, cycle_, compares_,
 #ifdef KOK_SIM_BACKDOOR
               "",
 #else

@@ -38,6 +38,8 @@ struct Options {
   bool model_only = false;  // Spike only supplies the program flow
   uint64_t mem_base = 0x80000000;  // Spike's default memory
   uint64_t mem_size = 0x80000000;
+  int argc = 0;  // command line, for the +verilator+ arguments
+  char** argv = nullptr;
 };
 
 // Instruction offered on the dispatch port
@@ -85,7 +87,8 @@ class Harness {
 
   // CHECKS
   void compare_model_with_spike(const Event& e, const Response& predicted);
-  void compare_idle_state(const char* where);
+  bool compare_idle_state(const char* where);
+  bool memory_unresponded() const;
   void fail(const std::string& reason);
   bool stopped() const;
   bool translate(const Context& context, Sv39& mmu, uint64_t va, bool store, uint64_t& pa);
@@ -134,6 +137,7 @@ class Harness {
   bool vxsat_ = false;
   unsigned gap_ = 0;
   bool memory_since_quiet_ = false;
+  uint64_t last_memory_response_ = 0;
   bool flush_needed_ = false;
   bool compare_needed_ = false;  // compare at the next idle point
   bool must_compare_ = false;    // and dispatch nothing until then
@@ -148,6 +152,7 @@ class Harness {
   std::deque<Invalidate> invalidates_;
   bool flush_valid_ = false;
   bool mmu_busy_ = false;
+  bool mmu_answered_ = false;  // mmu_resp_valid in this cycle
   uint64_t mmu_answer_at_ = 0;
   Walk mmu_walk_{};
   bool resp_ready_ = false;
@@ -199,11 +204,19 @@ class Harness {
   uint64_t tour_classes_[4] = {};  // NTNS, NTS, TNS, TS
   uint64_t tours_replaced_ = 0;
   uint64_t bus_errors_seen_ = 0;
+  std::vector<bool> errors_reported_;  // one per entry of AxiMemory::errors_sent()
+  size_t errors_base_ = 0;             // entries from before the last reset
+
+  // registers that were still being written when the unit went idle
+  uint64_t settle_since_ = UINT64_MAX;
+  uint64_t settled_late_ = 0;
+  uint64_t settle_max_ = 0;
 
   // results
   std::string failure_;
   uint64_t failures_ = 0;
   bool hung_ = false;
+  bool assertion_failed_ = false;  // the design's checkers stopped the run
   uint64_t responses_ = 0;
   uint64_t traps_ = 0;
   uint64_t dispatched_ = 0;

@@ -12,7 +12,7 @@ void usage() {
   std::printf(
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
-      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--vcd F] [--stats]\n");
+      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
 bool probability(const char* text, double& value) {
@@ -30,10 +30,12 @@ bool number(const char* text, uint64_t& value) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
   kok::Options options;
+  options.argc = argc;
+  options.argv = argv;
   for (int i = 1; i < argc; i++) {
     std::string name = argv[i];
+    if (name.rfind("+verilator+", 0) == 0) continue;  // taken by the Verilator context
     if (name == "--stats") {
       options.stats = true;
       continue;
