@@ -400,7 +400,7 @@ Status
      - Meaning
    * - ``status_busy``
      - 1
-     - An accepted instruction has not responded, or any of the two pending flags below is set
+     - An accepted instruction has not responded or has not yet written its destination registers, or one of the two pending flags below is set. The vector registers hold their final values once it is low
    * - ``status_stores_pending``
      - 1
      - A vector store has an element not yet written to memory and acknowledged
@@ -472,7 +472,7 @@ Counters
      - AW transfers
    * - 14
      - ``CNT_BUS_ERRORS``
-     - Error responses on R or B
+     - AXI transactions that ended with an error, counted once each
    * - 15
      - ``CNT_TLB_MISSES``
      - MMU requests
@@ -555,7 +555,7 @@ The core's own accesses are ordered against the unit's by the core, using the st
 - Before a scalar load that may overlap an older vector store, the core waits for that store's response and then until ``status_stores_pending`` is low.
 - Before a scalar store that may overlap an older vector load or store, the core waits for that instruction's response and then until both ``status_loads_pending`` and ``status_stores_pending`` are low. It then performs the store, and sends its line address on the invalidate port before it dispatches the next vector load.
 
-The pending flags cover every vector memory instruction from its response onwards, until its last read has returned or its last write has been acknowledged. An instruction that has been dispatched but has not responded may not yet be counted, which is why the core waits for the response first.
+The pending flags cover every vector memory instruction from the cycle after its response at the latest, until its last read has returned or its last write has been acknowledged. An instruction that has been dispatched but has not responded may not yet be counted, which is why the core waits for the response first.
 - A fence waits until ``status_busy`` is low.
 
 Implemented instructions

@@ -9,5 +9,6 @@ interface kok_preg_if;
   modport issue(output issue_busy);
   modport vlsu(output vlsu_busy);
   modport rename(input issue_busy, input vlsu_busy);
+  modport observer(input issue_busy, input vlsu_busy);
 
 endinterface

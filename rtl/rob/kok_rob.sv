@@ -10,6 +10,7 @@ module kok_rob
            kok_done_if.rob                 arith_done,
            kok_done_if.rob                 xlu_done,
            kok_mem_done_if.rob             mem_done,
+           kok_preg_if.observer            preg,
     output logic                           resp_valid,
     input  logic                           resp_ready,
     output logic                [     1:0] resp_kind,
@@ -458,8 +459,10 @@ module kok_rob
   assign head_scalar = bypass_valid ? bypass_data : scalar_read;
 
   // STATUS AND EVENTS
+  // Arithmetic responds before it writes, so the busy registers keep the
+  // unit busy until every accepted micro-op has read and written them.
   assign status_busy = (count != '0) || resp_valid || !ctrl.seq_idle || !ctrl.vlsu_idle
-      || (state != ST_RUN);
+      || (state != ST_RUN) || (|preg.issue_busy) || (|preg.vlsu_busy);
 
   assign events.instructions = {1'b0, resp_pop};
   assign events.uops = 2'(commit_count);

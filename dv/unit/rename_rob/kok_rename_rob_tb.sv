@@ -115,6 +115,7 @@ module kok_rename_rob_tb;
       .resp_vstart(resp_vstart),
       .resp_tval  (resp_tval),
       .resp_vxsat (resp_vxsat),
+      .preg       (preg),
       .status_busy(status_busy),
       .events     (events)
   );
