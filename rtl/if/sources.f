@@ -9,3 +9,5 @@ rtl/if/kok_preg_if.sv
 rtl/if/kok_rob_alloc_if.sv
 rtl/if/kok_uop_if.sv
 rtl/if/kok_vrf_if.sv
+rtl/if/kok_exec_pkg.sv
+rtl/if/kok_lane_if.sv

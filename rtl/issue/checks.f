@@ -1,0 +1,3 @@
+rtl/issue/kok_issue_check.sv
+rtl/issue/kok_issue_fifo_check.sv
+rtl/issue/kok_issue_arith_check.sv

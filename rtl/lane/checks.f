@@ -1,0 +1,1 @@
+rtl/lane/kok_lane_check.sv

@@ -1,0 +1,3 @@
+rtl/lane/kok_lane_alu.sv
+rtl/lane/kok_lane_pipe.sv
+rtl/lane/kok_lane.sv

@@ -164,6 +164,7 @@ module kok_vpu
       .arith_done (arith_done),
       .xlu_done   (xlu_done),
       .mem_done   (mem_done),
+      .preg       (preg),
       .resp_valid (resp_valid),
       .resp_ready (resp_ready),
       .resp_kind  (resp_kind),
@@ -178,6 +179,50 @@ module kok_vpu
 
   // ISSUE, LANES AND CROSS-LANE UNIT
   // BEGIN EXECUTION CLUSTER
+  kok_lane_if lane_cmd ();
+
+  logic [kok_exec_pkg::FRAG_W-1:0] mask_fragment;
+  logic [DLEN-1:0] lane_rd_data;
+  logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] mask_slices;
+  logic [DLEN-1:0] net_slices;
+
+  kok_issue u_issue (
+      .clk         (clk),
+      .rst         (rst),
+      .issue_in    (issue_in),
+      .ctrl        (ctrl),
+      .preg        (preg),
+      .mem_uop     (mem_uop),
+      .vrf         (vrf),
+      .arith_done  (arith_done),
+      .lanes       (lane_cmd),
+      .lane_rd_data(lane_rd_data)
+  );
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    kok_lane #(
+        .LANE(l)
+    ) u_lane (
+        .clk          (clk),
+        .rst          (rst),
+        .cmd          (lane_cmd),
+        .mask_fragment(mask_fragment),
+        .vrf_rd_data  (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .mask_slice   (mask_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
+        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS])
+    );
+  end
+
+  kok_xlu u_xlu (
+      .clk          (clk),
+      .rst          (rst),
+      .cmd          (lane_cmd),
+      .ctrl         (ctrl),
+      .xlu_done     (xlu_done),
+      .mask_slices  (mask_slices),
+      .net_slices   (net_slices),
+      .mask_fragment(mask_fragment)
+  );
   // END EXECUTION CLUSTER
 
   // LOAD-STORE UNIT

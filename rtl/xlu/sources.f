@@ -1,0 +1,1 @@
+rtl/xlu/kok_xlu.sv

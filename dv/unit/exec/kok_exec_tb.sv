@@ -1,0 +1,1116 @@
+// Cluster testbench of the issue unit, the lanes and the cross-lane unit.
+
+module kok_exec_tb;
+
+  import kok_pkg::*;
+  import kok_exec_pkg::*;
+
+  localparam int unsigned SLICE = kok_exec_pkg::SLICE_BITS;
+  localparam int unsigned CHAIN_TARGET = 26;
+  localparam int unsigned ZERO_LIMIT = 32;
+  localparam int unsigned RESET_CYCLES = 5;
+  localparam int unsigned DRAIN_LIMIT = 4000;
+  localparam int unsigned STALL_LIMIT = 2000;
+
+  typedef enum int {
+    KIND_ARITH,
+    KIND_LOAD,
+    KIND_STORE,
+    KIND_SCALAR
+  } kind_e;
+
+  typedef struct {
+    ruop_t             ruop;
+    kind_e             kind;
+    int                instr;
+    logic              maps;      // changes the map of arch_dst
+    int                arch_dst;
+    logic [PREG_W-1:0] prev_map;
+    logic [VLEN-1:0]   data;      // load data or expected store data
+    logic [XLEN-1:0]   scalar;    // expected vmv.x.s result
+    logic              done;
+    int                seq;
+  } tb_uop_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst;
+  int unsigned cycle = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DESIGN UNDER TEST
+  kok_issue_in_if issue_in ();
+  kok_ctrl_if ctrl ();
+  kok_preg_if preg ();
+  kok_mem_uop_if mem_uop ();
+  kok_vrf_if vrf ();
+  kok_done_if arith_done ();
+  kok_done_if xlu_done ();
+  kok_lane_if lane_cmd ();
+
+  logic [FRAG_W-1:0] mask_fragment;
+  logic [DLEN-1:0] lane_rd_data;
+  logic [LANES*SLICE-1:0] mask_slices;
+  logic [DLEN-1:0] net_slices;
+
+  kok_issue u_issue (
+      .clk         (clk),
+      .rst         (rst),
+      .issue_in    (issue_in),
+      .ctrl        (ctrl),
+      .preg        (preg),
+      .mem_uop     (mem_uop),
+      .vrf         (vrf),
+      .arith_done  (arith_done),
+      .lanes       (lane_cmd),
+      .lane_rd_data(lane_rd_data)
+  );
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    kok_lane #(
+        .LANE(l)
+    ) u_lane (
+        .clk          (clk),
+        .rst          (rst),
+        .cmd          (lane_cmd),
+        .mask_fragment(mask_fragment),
+        .vrf_rd_data  (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .mask_slice   (mask_slices[l*SLICE+:SLICE]),
+        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS])
+    );
+  end
+
+  kok_xlu u_xlu (
+      .clk          (clk),
+      .rst          (rst),
+      .cmd          (lane_cmd),
+      .ctrl         (ctrl),
+      .xlu_done     (xlu_done),
+      .mask_slices  (mask_slices),
+      .net_slices   (net_slices),
+      .mask_fragment(mask_fragment)
+  );
+
+  // MODEL STATE
+  logic [VLEN-1:0] model_reg[PHYS_REGS];
+  logic [PREG_W-1:0] arch_map[ARCH_REGS];
+  logic [PREG_W-1:0] free_list[$];
+  logic [PREG_W-1:0] release_list[$];
+  tb_uop_t gen_q[$];  // renamed, not yet accepted by the issue unit
+  tb_uop_t rob_q[$];  // accepted, not yet committed
+  int unsigned rob_tail;
+  int instr_count;
+  int uop_seq;
+  logic [PHYS_REGS-1:0] squashed_dst;  // destinations of dropped integer micro-ops
+  int unsigned squash_cycle;
+  int last_vd;
+  logic trace;
+  int sent_instr;  // last instruction whose final micro-op was accepted
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned squashes;
+
+  // load-store side
+  tb_uop_t mem_q[$];  // accepted by the issue unit, not yet by the load-store side
+  tb_uop_t lsu_q[$];
+  int lsu_step;
+  int unsigned lsu_pins[PHYS_REGS];
+  typedef struct {
+    int unsigned cycle;
+    logic [DLEN-1:0] data;
+    logic [PREG_W-1:0] preg;
+    logic beat;
+    logic unpin;
+  } read_expect_t;
+  read_expect_t read_q[$];
+  logic probe_active;
+  logic [PREG_W-1:0] probe_preg;
+  logic probe_beat;
+  logic [VLEN-1:0] probe_data;
+
+  // knobs of the current phase
+  int unsigned mem_ready_pct;
+  int unsigned squash_per_mille;
+  int unsigned front_pct;
+
+  int unsigned tests_passed = 0;
+  int unsigned tests_failed = 0;
+  int unsigned errors_before = 0;
+
+  function automatic void close_test(string name);
+    if (errors == errors_before) begin
+      tests_passed++;
+      $display("PASS %s", name);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s, %0d errors", name, errors - errors_before);
+    end
+    errors_before = errors;
+  endfunction
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic logic [VLEN-1:0] rand_reg();
+    logic [VLEN-1:0] value;
+    for (int unsigned w = 0; w < VLEN / 32; w++) value[32*w+:32] = $urandom;
+    return value;
+  endfunction
+
+  // Beat b of a register as the VRF port carries it.
+  function automatic logic [DLEN-1:0] reg_beat(logic [VLEN-1:0] value, logic beat);
+    logic [DLEN-1:0] data;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      data[64*l+:64] = value[128*l+64*beat+:64];
+    end
+    return data;
+  endfunction
+
+  // ELEMENT MODEL
+  function automatic logic [63:0] element_op(op_e op, int unsigned bits, logic [63:0] a,
+                                             logic [63:0] b, logic select);
+    logic [63:0] mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
+    logic [63:0] sa;
+    logic [63:0] sb;
+    logic [63:0] r;
+    int unsigned amount = a & (bits - 1);
+    a &= mask;
+    b &= mask;
+    sa = (bits == 64) ? a : (a[bits-1] ? (a | ~mask) : a);
+    sb = (bits == 64) ? b : (b[bits-1] ? (b | ~mask) : b);
+    case (op)
+      OP_ADD: r = b + a;
+      OP_SUB: r = b - a;
+      OP_RSUB: r = a - b;
+      OP_AND: r = a & b;
+      OP_OR: r = a | b;
+      OP_XOR: r = a ^ b;
+      OP_SLL: r = b << amount;
+      OP_SRL: r = b >> amount;
+      OP_SRA: r = 64'($signed(sb) >>> amount);
+      OP_MINU: r = (b < a) ? b : a;
+      OP_MIN: r = ($signed(sb) < $signed(sa)) ? b : a;
+      OP_MAXU: r = (b < a) ? a : b;
+      OP_MAX: r = ($signed(sb) < $signed(sa)) ? a : b;
+      OP_MERGE: r = select ? a : b;
+      OP_MV: r = a;
+      default: r = 'x;
+    endcase
+    return r & mask;
+  endfunction
+
+  function automatic logic [VLEN-1:0] model_arith(ruop_t r);
+    int unsigned bytes = sew_bytes(r.uop.sew);
+    int unsigned bits = 8 * bytes;
+    int unsigned elems = VLENB / bytes;
+    logic [VLEN-1:0] old = r.uop.old_valid ? model_reg[r.pold] : '0;
+    logic [VLEN-1:0] v1 = model_reg[r.psrc1];
+    logic [VLEN-1:0] v2 = model_reg[r.psrc2];
+    logic [VLEN-1:0] v0 = model_reg[r.pmask];
+    logic [VLEN-1:0] result = old;
+    for (int unsigned j = 0; j < elems; j++) begin
+      int unsigned e = r.uop.elem_base + j;
+      logic [63:0] a = r.uop.use_scalar ? r.uop.scalar : 64'(v1 >> (bits * j));
+      logic [63:0] b = 64'(v2 >> (bits * j));
+      logic select = v0[e];
+      logic active = e >= r.uop.vstart && e < r.uop.vl
+          && (!r.uop.mask_valid || r.uop.op == OP_MERGE || select);
+      if (active) begin
+        logic [63:0] value = element_op(r.uop.op, bits, a, b, select);
+        for (int unsigned i = 0; i < bytes; i++) result[8*(bytes*j+i)+:8] = value[8*i+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [XLEN-1:0] model_scalar(ruop_t r);
+    logic [63:0] low = model_reg[r.psrc2][63:0];
+    unique case (r.uop.sew)
+      SEW_8:   return XLEN'(signed'(low[7:0]));
+      SEW_16:  return XLEN'(signed'(low[15:0]));
+      SEW_32:  return XLEN'(signed'(low[31:0]));
+      default: return low;
+    endcase
+  endfunction
+
+  // RENAME
+  function automatic logic [PREG_W-1:0] allocate();
+    logic [PREG_W-1:0] p = free_list.pop_front();
+    squashed_dst[p] = 1'b0;
+    return p;
+  endfunction
+
+  function automatic void push_uop(tb_uop_t u);
+    gen_q.push_back(u);
+  endfunction
+
+  function automatic tb_uop_t new_uop(op_e op, unit_e unit, kind_e kind);
+    tb_uop_t u;
+    u.ruop = '0;
+    u.ruop.uop.op = op;
+    u.ruop.uop.unit = unit;
+    u.kind = kind;
+    u.instr = instr_count;
+    u.maps = 1'b0;
+    u.arch_dst = 0;
+    u.prev_map = '0;
+    u.data = '0;
+    u.scalar = '0;
+    u.done = 1'b0;
+    u.seq = uop_seq++;
+    return u;
+  endfunction
+
+  function automatic int unsigned uops_in_flight();
+    return gen_q.size() + rob_q.size();
+  endfunction
+
+  // One element-wise instruction, split into one micro-op per destination
+  // register, with sources looked up in the map as it stood before it.
+  function automatic void gen_arith(op_e op, unit_e unit, sew_e sew, int lmul_log, int vl,
+                                    int vstart, logic vm, logic use_scalar, logic [XLEN-1:0] scalar,
+                                    int vd, int vs1, int vs2);
+    int unsigned emul = (lmul_log > 0) ? (1 << lmul_log) : 1;
+    int unsigned per_reg = VLENB / sew_bytes(sew);
+    logic [PREG_W-1:0] map_before[ARCH_REGS] = arch_map;
+    for (int unsigned k = 0; k < emul; k++) begin
+      tb_uop_t u = new_uop(op, unit, KIND_ARITH);
+      int unsigned base = k * per_reg;
+      u.ruop.uop.first = (k == 0);
+      u.ruop.uop.last = (k == emul - 1);
+      u.ruop.uop.index = UOP_IDX_W'(k);
+      u.ruop.uop.dst_valid = 1'b1;
+      u.ruop.uop.dst = AREG_W'(vd + k);
+      u.ruop.uop.src1_valid = !use_scalar && op != OP_MV_X_S;
+      u.ruop.uop.src1 = AREG_W'(vs1 + k);
+      u.ruop.uop.src2_valid = (op != OP_MV);
+      u.ruop.uop.src2 = AREG_W'(vs2 + k);
+      u.ruop.uop.mask_valid = !vm;
+      u.ruop.uop.sew = sew;
+      u.ruop.uop.dst_eew = sew;
+      u.ruop.uop.vl = VL_W'(vl);
+      u.ruop.uop.vstart = VL_W'(vstart);
+      u.ruop.uop.elem_base = VL_W'(base);
+      u.ruop.uop.use_scalar = use_scalar;
+      u.ruop.uop.scalar = scalar;
+      u.ruop.uop.old_valid = (!vm && op != OP_MERGE) || vstart > int'(base)
+          || vl < int'(base + per_reg);
+      u.ruop.psrc1 = map_before[vs1+k];
+      u.ruop.psrc2 = map_before[vs2+k];
+      u.ruop.pold = map_before[vd+k];
+      u.ruop.pmask = map_before[0];
+      u.ruop.pdst = allocate();
+      u.ruop.prelease = u.ruop.pold;
+      u.ruop.release_valid = 1'b1;
+      u.maps = 1'b1;
+      u.arch_dst = vd + k;
+      u.prev_map = arch_map[vd+k];
+      arch_map[vd+k] = u.ruop.pdst;
+      model_reg[u.ruop.pdst] = model_arith(u.ruop);
+      push_uop(u);
+    end
+    instr_count++;
+  endfunction
+
+  function automatic void gen_load(int vd, int regs);
+    for (int k = 0; k < regs; k++) begin
+      tb_uop_t u = new_uop(OP_LOAD, UNIT_MEM, KIND_LOAD);
+      u.ruop.uop.first = (k == 0);
+      u.ruop.uop.last = (k == regs - 1);
+      u.ruop.uop.dst_valid = 1'b1;
+      u.ruop.uop.dst = AREG_W'(vd + k);
+      u.ruop.uop.use_scalar = 1'b1;
+      u.ruop.pdst = allocate();
+      u.ruop.pold = arch_map[vd+k];
+      u.ruop.prelease = u.ruop.pold;
+      u.ruop.release_valid = 1'b1;
+      u.maps = 1'b1;
+      u.arch_dst = vd + k;
+      u.prev_map = arch_map[vd+k];
+      u.data = rand_reg();
+      arch_map[vd+k] = u.ruop.pdst;
+      model_reg[u.ruop.pdst] = u.data;
+      push_uop(u);
+    end
+    instr_count++;
+  endfunction
+
+  function automatic void gen_store(int vs3, int regs);
+    for (int k = 0; k < regs; k++) begin
+      tb_uop_t u = new_uop(OP_STORE, UNIT_MEM, KIND_STORE);
+      u.ruop.uop.first = (k == 0);
+      u.ruop.uop.last = (k == regs - 1);
+      u.ruop.uop.store = 1'b1;
+      u.ruop.uop.use_scalar = 1'b1;
+      u.ruop.uop.src3_valid = 1'b1;
+      u.ruop.uop.src3 = AREG_W'(vs3 + k);
+      u.ruop.psrc3 = arch_map[vs3+k];
+      u.data = model_reg[u.ruop.psrc3];
+      push_uop(u);
+    end
+    instr_count++;
+  endfunction
+
+  function automatic void gen_scalar_move(sew_e sew, int vs2);
+    tb_uop_t u = new_uop(OP_MV_X_S, UNIT_XLU, KIND_SCALAR);
+    u.ruop.uop.first = 1'b1;
+    u.ruop.uop.last = 1'b1;
+    u.ruop.uop.src2_valid = 1'b1;
+    u.ruop.uop.src2 = AREG_W'(vs2);
+    u.ruop.uop.sew = sew;
+    u.ruop.uop.resp_kind = RESP_SCALAR;
+    u.ruop.uop.exec_commit = 1'b1;
+    u.ruop.psrc2 = arch_map[vs2];
+    u.scalar = model_scalar(u.ruop);
+    push_uop(u);
+    instr_count++;
+  endfunction
+
+  // RANDOM INSTRUCTIONS
+  localparam op_e ARITH_OPS[15] = '{
+      OP_ADD,
+      OP_SUB,
+      OP_RSUB,
+      OP_AND,
+      OP_OR,
+      OP_XOR,
+      OP_SLL,
+      OP_SRL,
+      OP_SRA,
+      OP_MINU,
+      OP_MIN,
+      OP_MAXU,
+      OP_MAX,
+      OP_MERGE,
+      OP_MV
+  };
+
+  function automatic logic gen_random();
+    int unsigned pick = $urandom % 100;
+    sew_e sew = sew_e'($urandom % 4);
+    int lmul_log = int'($urandom % 7) - 3;  // 1/8 to 8
+    int unsigned emul;
+    int unsigned vlmax;
+    int vl;
+    int vstart = 0;
+    int vd;
+    int vs1;
+    int vs2;
+    op_e op;
+    unit_e unit;
+    logic vm;
+    logic use_scalar;
+    logic [XLEN-1:0] scalar;
+
+    // Zve64x needs SEW / LMUL <= 64.
+    while (int'(sew) + 3 - lmul_log > 6) lmul_log++;
+    emul = (lmul_log > 0) ? (1 << lmul_log) : 1;
+    if (free_list.size() < 8 || uops_in_flight() + 8 > ROB_ENTRIES) return 1'b0;
+
+    if (pick < 12) begin
+      gen_load(int'(rand_range(0, 31 / emul)) * emul, emul);
+      return 1'b1;
+    end
+    if (pick < 22) begin
+      vd = int'(rand_range(0, 31 / emul)) * emul;
+      gen_store(vd, emul);
+      return 1'b1;
+    end
+    if (pick < 27) begin
+      gen_scalar_move(sew, ($urandom % 2 == 0) ? last_vd : int'($urandom % 32));
+      return 1'b1;
+    end
+
+    op = ARITH_OPS[$urandom%15];
+    vlmax = (lmul_log >= 0) ? ((VLENB << lmul_log) >> sew) : ((VLENB >> -lmul_log) >> sew);
+    pick = $urandom % 4;
+    unique case (pick)
+      0: vl = int'(vlmax);
+      1: vl = int'($urandom % (vlmax + 1));
+      2: vl = int'(vlmax) - int'($urandom % 3);
+      default: vl = int'($urandom % 9);
+    endcase
+    if (vl < 0) vl = 0;
+    if ($urandom % 8 == 0) vstart = int'($urandom % (vlmax + 1));
+    vm = (op == OP_MV) ? 1'b1 : (op == OP_MERGE) ? 1'b0 : ($urandom % 2 == 0);
+    use_scalar = ($urandom % 3 == 0);
+    scalar = {$urandom, $urandom};
+    if (use_scalar && $urandom % 2 == 0) scalar = XLEN'(signed'(5'($urandom)));
+    unit = UNIT_INT;
+    if (op inside {OP_SLL, OP_SRL, OP_SRA} && $urandom % 2 == 0) unit = UNIT_ALU;
+    if (op inside {OP_ADD, OP_SUB} && $urandom % 8 == 0) unit = UNIT_FXP;
+
+    // A masked destination must not overlap v0.
+    do vd = int'(rand_range(0, 31 / emul)) * emul; while (!vm && vd == 0);
+    // v0 written just before masked ops read it
+    if (vm && $urandom % 6 == 0) vd = 0;
+    vs1 = int'(rand_range(0, 31 / emul)) * emul;
+    vs2 = int'(rand_range(0, 31 / emul)) * emul;
+    if ($urandom % 4 == 0) vs2 = vd;
+    gen_arith(op, unit, sew, lmul_log, vl, vstart, vm, use_scalar, scalar, vd, vs1, vs2);
+    last_vd = vd;
+    return 1'b1;
+  endfunction
+
+  // STATE RESET
+  function automatic void model_reset();
+    free_list.delete();
+    release_list.delete();
+    gen_q.delete();
+    rob_q.delete();
+    lsu_q.delete();
+    read_q.delete();
+    for (int unsigned p = 0; p < PHYS_REGS; p++) begin
+      model_reg[p] = '0;
+      if (p >= ARCH_REGS) free_list.push_back(PREG_W'(p));
+    end
+    for (int unsigned a = 0; a < ARCH_REGS; a++) arch_map[a] = PREG_W'(a);
+    rob_tail   = 0;
+    sent_instr = -1;
+    mem_q.delete();
+    squashed_dst = '0;
+    squash_cycle = 0;
+    lsu_step = 0;
+    lsu_pins = '{default: 0};
+    probe_active = 1'b0;
+  endfunction
+
+  task automatic idle_inputs();
+    issue_in.valid = 1'b0;
+    issue_in.ruop = '0;
+    ctrl.squash = 1'b0;
+    ctrl.trap_hold = 1'b0;
+    ctrl.trap_taken = 1'b0;
+    ctrl.commit_mem = '0;
+    ctrl.commit_valid = '0;
+    ctrl.commit_rob_idx = '{default: '0};
+    ctrl.seq_idle = 1'b1;
+    ctrl.vlsu_idle = 1'b1;
+    preg.vlsu_busy = '0;
+    mem_uop.ready = 1'b0;
+    vrf.rd_valid = 1'b0;
+    vrf.rd_preg = '0;
+    vrf.rd_beat = 1'b0;
+    vrf.wr_valid = 1'b0;
+    vrf.wr_preg = '0;
+    vrf.wr_beat = 1'b0;
+    vrf.wr_data = '0;
+    vrf.wr_strb = '0;
+    vrf.done_valid = 1'b0;
+    vrf.done_preg = '0;
+  endtask
+
+  // Reset, then check that nothing is accepted before the zeroing ends, that
+  // it ends within ZERO_LIMIT cycles and that a read in its first cycle works.
+  task automatic reset_cluster(int unsigned cycles);
+    int unsigned waited = 0;
+    logic [PREG_W-1:0] first_preg = PREG_W'($urandom % PHYS_REGS);
+    rst = 1'b1;
+    idle_inputs();
+    repeat (cycles) @(negedge clk);
+    rst = 1'b0;
+    model_reset();
+    vrf.rd_valid = 1'b1;
+    vrf.rd_preg  = first_preg;
+    vrf.rd_beat  = 1'b0;
+    forever begin
+      #1;
+      if (ctrl.init_done) break;
+      if (vrf.rd_ready || vrf.wr_ready || issue_in.queue_ready != '0) begin
+        error("a port accepts before the register file is zeroed");
+      end
+      @(negedge clk);
+      waited++;
+      if (waited > ZERO_LIMIT + 2) begin
+        error("zeroing did not finish");
+        break;
+      end
+    end
+    if (waited > ZERO_LIMIT) error($sformatf("zeroing took %0d cycles", waited));
+    if (!vrf.rd_ready) error("first read after zeroing not accepted");
+    read_q.push_back('{cycle: cycle + VRF_READ_LATENCY, data: '0, preg: first_preg, beat: 1'b0,
+                     unpin: 1'b1});
+    lsu_pins[first_preg]++;
+    @(negedge clk);
+    observe();
+    vrf.rd_valid = 1'b0;
+  endtask
+
+  // PER-CYCLE CHECKS
+  task automatic observe();
+    // load-store reads come back exactly VRF_READ_LATENCY cycles after acceptance
+    if (read_q.size() != 0 && read_q[0].cycle < cycle) begin
+      error($sformatf("read of p%0d beat %0d did not return", read_q[0].preg, read_q[0].beat));
+      void'(read_q.pop_front());
+    end
+    if (vrf.rd_data_valid) begin
+      if (read_q.size() == 0 || read_q[0].cycle != cycle) begin
+        error("read data without a read");
+      end else begin
+        read_expect_t expect_read = read_q.pop_front();
+        checks++;
+        if (vrf.rd_data !== expect_read.data) begin
+          error($sformatf(
+                "p%0d beat %0d read %h, expected %h",
+                expect_read.preg,
+                expect_read.beat,
+                vrf.rd_data,
+                expect_read.data
+                ));
+        end
+        if (expect_read.unpin) lsu_pins[expect_read.preg]--;
+      end
+    end
+
+    // scalar results
+    if (xlu_done.valid) begin
+      int found = -1;
+      foreach (rob_q[i]) begin
+        if (found < 0 && rob_q[i].kind == KIND_SCALAR && !rob_q[i].done
+            && ROB_IDX_W'(rob_q[i].ruop.rob_idx) == xlu_done.done.rob_idx)
+          found = i;
+      end
+      if (found < 0) begin
+        error($sformatf("xlu_done for rob %0d, which expects none", xlu_done.done.rob_idx));
+      end else begin
+        checks++;
+        rob_q[found].done = 1'b1;
+        if (xlu_done.done.scalar !== rob_q[found].scalar) begin
+          error($sformatf("vmv.x.s gave %h, expected %h", xlu_done.done.scalar, rob_q[found].scalar
+                ));
+        end
+      end
+    end
+    if (arith_done.valid) error("arith_done for an op that does not report");
+  endtask
+
+  // Released registers return to the free list once nothing reads or writes them.
+  task automatic free_registers();
+    for (int i = release_list.size() - 1; i >= 0; i--) begin
+      logic [PREG_W-1:0] p = release_list[i];
+      if (!preg.issue_busy[p] && lsu_pins[p] == 0) begin
+        free_list.push_back(p);
+        release_list.delete(i);
+      end
+    end
+  endtask
+
+  // COMMIT AND SQUASH
+  task automatic drive_commit();
+    int unsigned slots = 0;
+    ctrl.commit_valid = '0;
+    ctrl.squash = 1'b0;
+    if (rob_q.size() != 0 && lsu_q.size() == 0 && !probe_active
+        && ($urandom % 1000) < squash_per_mille) begin
+      squash();
+      return;
+    end
+    while (slots < COMMIT_WIDTH && rob_q.size() != 0 && ($urandom % 100) < 70) begin
+      tb_uop_t head = rob_q[0];
+      if (head.instr > sent_instr) break;
+      if (head.ruop.uop.exec_commit && !head.done) break;
+      ctrl.commit_valid[slots]   = 1'b1;
+      ctrl.commit_rob_idx[slots] = head.ruop.rob_idx;
+      if (head.ruop.release_valid) release_list.push_back(head.ruop.prelease);
+      void'(rob_q.pop_front());
+      slots++;
+    end
+  endtask
+
+  // Every uncommitted micro-op is dropped and the map walks back to the
+  // oldest of them.
+  task automatic squash();
+    ctrl.squash = 1'b1;
+    if (trace) $display("TRACE %0d squash", cycle);
+    squashes++;
+    squash_cycle = cycle;
+    foreach (rob_q[i]) if (rob_q[i].kind == KIND_ARITH) squashed_dst[rob_q[i].ruop.pdst] = 1'b1;
+    for (int i = gen_q.size() - 1; i >= 0; i--) begin
+      if (gen_q[i].maps) begin
+        arch_map[gen_q[i].arch_dst] = gen_q[i].prev_map;
+        release_list.push_back(gen_q[i].ruop.pdst);
+      end
+    end
+    for (int i = mem_q.size() - 1; i >= 0; i--) begin
+      foreach (rob_q[j])
+      if (rob_q[j].seq == mem_q[i].seq) begin
+        mem_q.delete(i);
+        break;
+      end
+    end
+    for (int i = rob_q.size() - 1; i >= 0; i--) begin
+      if (rob_q[i].maps) begin
+        arch_map[rob_q[i].arch_dst] = rob_q[i].prev_map;
+        release_list.push_back(rob_q[i].ruop.pdst);
+      end
+    end
+    if (rob_q.size() != 0) rob_tail = rob_q[0].ruop.rob_idx;
+    gen_q.delete();
+    rob_q.delete();
+    sent_instr = instr_count - 1;
+    // every model value of a surviving mapping is unchanged, so nothing to redo
+  endtask
+
+  // FRONT END
+  logic front_hold;
+
+  task automatic drive_front();
+    if (ctrl.squash) begin
+      issue_in.valid = 1'b0;
+      front_hold = 1'b0;
+      return;
+    end
+    if (!front_hold) begin
+      issue_in.valid = 1'b0;
+      if (gen_q.size() != 0 && ($urandom % 100) < front_pct) begin
+        gen_q[0].ruop.rob_idx = ROB_IDX_W'(rob_tail);
+        issue_in.valid = 1'b1;
+        issue_in.ruop = gen_q[0].ruop;
+      end
+    end
+  endtask
+
+  task automatic settle_front();
+    front_hold = 1'b0;
+    if (issue_in.valid) begin
+      if (issue_in.queue_ready[unit_queue(issue_in.ruop.uop.unit)]) begin
+        tb_uop_t u = gen_q.pop_front();
+        if (trace) begin
+          $display("TRACE %0d send seq %0d %s sew %0d vl %0d vstart %0d base %0d", cycle, u.seq,
+                   u.ruop.uop.op.name(), u.ruop.uop.sew, u.ruop.uop.vl, u.ruop.uop.vstart,
+                   u.ruop.uop.elem_base);
+          $display(
+              "TRACE   mask %0d old %0d scalar %0d dst p%0d src p%0d p%0d p%0d old p%0d v0 p%0d",
+              u.ruop.uop.mask_valid, u.ruop.uop.old_valid, u.ruop.uop.use_scalar, u.ruop.pdst,
+              u.ruop.psrc1, u.ruop.psrc2, u.ruop.psrc3, u.ruop.pold, u.ruop.pmask);
+        end
+        rob_q.push_back(u);
+        if (u.kind inside {KIND_LOAD, KIND_STORE}) mem_q.push_back(u);
+        rob_tail = (rob_tail + 1) % ROB_ENTRIES;
+        if (u.ruop.uop.last) sent_instr = u.instr;
+      end else begin
+        front_hold = 1'b1;
+      end
+    end
+  endtask
+
+  // LOAD-STORE SIDE
+  logic wr_hold;
+  logic rd_hold;
+  logic [DLEN_BYTES-1:0] split_strb;
+
+  task automatic drive_lsu();
+    mem_uop.ready  = !ctrl.squash && ($urandom % 100) < mem_ready_pct;
+    vrf.done_valid = 1'b0;
+    if (!wr_hold) vrf.wr_valid = 1'b0;
+    if (!rd_hold) vrf.rd_valid = 1'b0;
+    if (lsu_q.size() == 0) begin
+      drive_probe();
+      return;
+    end
+    if (lsu_q[0].kind == KIND_LOAD) begin
+      // beat 0 in two writes with split strobes, then beat 1 whole, then done
+      if (!wr_hold && ($urandom % 100) < 70 && lsu_step < 3) begin
+        logic beat = (lsu_step == 2);
+        vrf.wr_valid = 1'b1;
+        vrf.wr_preg  = lsu_q[0].ruop.pdst;
+        vrf.wr_beat  = beat;
+        vrf.wr_data  = reg_beat(lsu_q[0].data, beat);
+        if (lsu_step == 0) begin
+          for (int unsigned w = 0; w < DLEN_BYTES / 32; w++) split_strb[32*w+:32] = $urandom;
+          vrf.wr_strb = split_strb;
+        end else if (lsu_step == 1) begin
+          vrf.wr_strb = ~split_strb;
+        end else begin
+          vrf.wr_strb = '1;
+        end
+      end
+    end else begin
+      if (!rd_hold && lsu_step < 2 && mem_uop.written[lsu_q[0].ruop.psrc3]
+          && ($urandom % 100) < 70) begin
+        vrf.rd_valid = 1'b1;
+        vrf.rd_preg  = lsu_q[0].ruop.psrc3;
+        vrf.rd_beat  = lsu_step[0];
+      end
+    end
+  endtask
+
+  // Reads of mapped registers while the store side is quiet.
+  task automatic drive_probe();
+    int unsigned a;
+    if (rd_hold || probe_active || ($urandom % 100) >= 20) return;
+    a = $urandom % ARCH_REGS;
+    if (!mem_uop.written[arch_map[a]]) return;
+    foreach (gen_q[i]) if (gen_q[i].maps && gen_q[i].arch_dst == int'(a)) return;
+    probe_active = 1'b1;
+    probe_preg   = arch_map[a];
+    probe_beat   = $urandom % 2;
+    probe_data   = model_reg[arch_map[a]];
+    lsu_pins[probe_preg]++;
+    vrf.rd_valid = 1'b1;
+    vrf.rd_preg  = probe_preg;
+    vrf.rd_beat  = probe_beat;
+  endtask
+
+  task automatic settle_lsu();
+    if (mem_uop.valid && mem_uop.ready) begin
+      if (mem_q.size() == 0) begin
+        error("memory micro-op that was never sent or was squashed");
+      end else begin
+        tb_uop_t u = mem_q.pop_front();
+        if (u.ruop !== mem_uop.ruop) error("memory micro-ops out of order or changed");
+        lsu_q.push_back(u);
+        if (u.kind == KIND_STORE) lsu_pins[u.ruop.psrc3]++;
+        else lsu_pins[u.ruop.pdst]++;
+      end
+    end
+
+    wr_hold = vrf.wr_valid && !vrf.wr_ready;
+    if (vrf.wr_valid && vrf.wr_ready) begin
+      lsu_step++;
+      if (lsu_step == 3) begin
+        // done in the cycle of the last write or the one after
+        if ($urandom % 2 == 0) begin
+          vrf.done_valid = 1'b1;
+          vrf.done_preg  = lsu_q[0].ruop.pdst;
+          lsu_pins[lsu_q[0].ruop.pdst]--;
+          void'(lsu_q.pop_front());
+          lsu_step = 0;
+        end
+      end
+    end else if (lsu_q.size() != 0 && lsu_q[0].kind == KIND_LOAD && lsu_step == 3
+                 && !vrf.wr_valid) begin
+      vrf.done_valid = 1'b1;
+      vrf.done_preg  = lsu_q[0].ruop.pdst;
+      lsu_pins[lsu_q[0].ruop.pdst]--;
+      void'(lsu_q.pop_front());
+      lsu_step = 0;
+    end
+
+    rd_hold = vrf.rd_valid && !vrf.rd_ready;
+    if (vrf.rd_valid && vrf.rd_ready) begin
+      if (probe_active) begin
+        read_q.push_back('{cycle: cycle + VRF_READ_LATENCY,
+                         data: reg_beat(probe_data, probe_beat), preg: probe_preg,
+                         beat: probe_beat, unpin: 1'b1});
+        probe_active = 1'b0;
+      end else begin
+        read_q.push_back('{cycle: cycle + VRF_READ_LATENCY,
+                         data: reg_beat(lsu_q[0].data, vrf.rd_beat), preg: vrf.rd_preg,
+                         beat: vrf.rd_beat, unpin: vrf.rd_beat});
+        lsu_step++;
+        if (lsu_step == 2) begin
+          void'(lsu_q.pop_front());
+          lsu_step = 0;
+        end
+      end
+    end
+  endtask
+
+  // ONE CYCLE
+  task automatic step();
+    @(negedge clk);
+    observe();
+    free_registers();
+    drive_commit();
+    drive_front();
+    drive_lsu();
+    #1;
+    settle_front();
+    settle_lsu();
+  endtask
+
+  function automatic logic quiet();
+    return gen_q.size() == 0 && rob_q.size() == 0 && lsu_q.size() == 0 && read_q.size() == 0
+        && mem_q.size() == 0
+        && !front_hold && !wr_hold && !rd_hold && !probe_active;
+  endfunction
+
+  // Wait for all work to finish, then read every mapped register.
+  task automatic drain_and_sweep(string phase);
+    int unsigned waited = 0;
+    squash_per_mille = 0;
+    while (!quiet()) begin
+      step();
+      if (++waited > DRAIN_LIMIT) begin
+        error($sformatf(
+              "%s: no progress, %0d queued, %0d uncommitted, %0d at the load-store side",
+              phase,
+              gen_q.size(),
+              rob_q.size(),
+              lsu_q.size()
+              ));
+        return;
+      end
+    end
+    // arithmetic commits before it executes, so wait for the pipes too
+    waited = 0;
+    while (preg.issue_busy != '0) begin
+      @(negedge clk);
+      observe();
+      ctrl.commit_valid = '0;
+      if (++waited > DRAIN_LIMIT) begin
+        error($sformatf("%s: issue_busy %h never clears", phase, preg.issue_busy));
+        return;
+      end
+    end
+    for (int unsigned a = 0; a < ARCH_REGS; a++) begin
+      for (int unsigned b = 0; b < BEATS; b++) begin
+        @(negedge clk);
+        observe();
+        ctrl.commit_valid = '0;
+        vrf.rd_valid = 1'b1;
+        vrf.rd_preg = arch_map[a];
+        vrf.rd_beat = b[0];
+        #1;
+        while (!vrf.rd_ready) begin
+          @(negedge clk);
+          observe();
+          #1;
+        end
+        read_q.push_back('{cycle: cycle + VRF_READ_LATENCY,
+                         data: reg_beat(model_reg[arch_map[a]], b[0]), preg: arch_map[a],
+                         beat: b[0], unpin: 1'b0});
+      end
+    end
+    @(negedge clk);
+    vrf.rd_valid = 1'b0;
+    repeat (4) begin
+      observe();
+      @(negedge clk);
+    end
+    if (preg.issue_busy != '0)
+      error($sformatf("%s: issue_busy %h while idle", phase, preg.issue_busy));
+    for (int unsigned a = 0; a < ARCH_REGS; a++) begin
+      if (!mem_uop.written[arch_map[a]])
+        error($sformatf("%s: mapped p%0d not marked written", phase, arch_map[a]));
+    end
+  endtask
+
+  // CHAINING FIGURE
+  // Two dependent LMUL=8, SEW=64 vadd.vv, the second reading the first's
+  // destination group, presented one micro-op per cycle.
+  int unsigned chain_cycles;
+  int unsigned chain_overlap;
+
+  task automatic measure_chaining();
+    int unsigned vlmax = (VLENB << 3) >> 3;
+    int unsigned first_issue = 0;
+    int unsigned second_start = 0;
+    int unsigned first_last_write = 0;
+    int unsigned last_write = 0;
+    logic [PREG_W-1:0] first_last;
+    logic [PREG_W-1:0] second_first;
+    logic [PREG_W-1:0] second_last;
+    int unsigned waited = 0;
+    front_pct = 100;
+    mem_ready_pct = 100;
+    squash_per_mille = 0;
+    gen_arith(OP_ADD, UNIT_INT, SEW_64, 3, int'(vlmax), 0, 1'b1, 1'b0, '0, 8, 24, 16);
+    first_last = gen_q[7].ruop.pdst;
+    gen_arith(OP_ADD, UNIT_INT, SEW_64, 3, int'(vlmax), 0, 1'b1, 1'b0, '0, 16, 24, 8);
+    second_first = gen_q[8].ruop.pdst;
+    second_last  = gen_q[15].ruop.pdst;
+    while (waited < 100 && (last_write == 0 || !quiet())) begin
+      @(negedge clk);
+      observe();
+      free_registers();
+      drive_commit();
+      drive_front();
+      drive_lsu();
+      #1;
+      if (first_issue == 0 && issue_in.valid && issue_in.queue_ready[QUEUE_ARITH]) begin
+        first_issue = cycle;
+      end
+      for (int unsigned p = 0; p < INT_PIPES; p++) begin
+        if (second_start == 0 && lane_cmd.pipe_cmd[p].valid && !lane_cmd.pipe_cmd[p].beat
+            && lane_cmd.pipe_cmd[p].pdst == second_first)
+          second_start = cycle;
+      end
+      // last beat written, seen at lane 0's bank write port
+      for (int unsigned k = 0; k < BANKS; k++) begin
+        if (bank_write(k, first_last)) first_last_write = cycle;
+        if (bank_write(k, second_last)) last_write = cycle;
+      end
+      settle_front();
+      settle_lsu();
+      waited++;
+    end
+    chain_cycles  = last_write - first_issue + 1;
+    chain_overlap = (second_start != 0 && second_start < first_last_write);
+    $display(
+        "chaining: two dependent LMUL=8 SEW=64 vadd.vv wrote their last group %0d cycles after the first issue (target %0d)",
+        chain_cycles, CHAIN_TARGET);
+    $display(
+        "chaining: second instruction's first read in cycle %0d, first instruction's last write in cycle %0d",
+        second_start - first_issue + 1, first_last_write - first_issue + 1);
+    if (last_write == 0) error("chaining pair never finished");
+    if (chain_cycles > CHAIN_TARGET) error("chaining target missed");
+    if (!chain_overlap) error("second instruction did not start before the first finished");
+  endtask
+
+  function automatic logic bank_write(int unsigned bank, logic [PREG_W-1:0] preg_id);
+    logic en;
+    logic [ROW_W-1:0] row;
+    unique case (bank)
+      0: begin
+        en  = g_lane[0].u_lane.g_bank[0].u_bank.wr_en;
+        row = g_lane[0].u_lane.g_bank[0].u_bank.wr_addr;
+      end
+      1: begin
+        en  = g_lane[0].u_lane.g_bank[1].u_bank.wr_en;
+        row = g_lane[0].u_lane.g_bank[1].u_bank.wr_addr;
+      end
+      2: begin
+        en  = g_lane[0].u_lane.g_bank[2].u_bank.wr_en;
+        row = g_lane[0].u_lane.g_bank[2].u_bank.wr_addr;
+      end
+      default: begin
+        en  = g_lane[0].u_lane.g_bank[3].u_bank.wr_en;
+        row = g_lane[0].u_lane.g_bank[3].u_bank.wr_addr;
+      end
+    endcase
+    return en && bank == int'(bank_of(preg_id, 1'b1)) && row == row_of(preg_id);
+  endfunction
+
+  // RANDOM TRAFFIC
+  task automatic run_random(string phase, int unsigned instructions, logic stop_midway);
+    int unsigned generated = 0;
+    int unsigned stalled = 0;
+    while (generated < instructions) begin
+      if (gen_random()) begin
+        generated++;
+        stalled = 0;
+      end else if (++stalled > STALL_LIMIT) begin
+        error($sformatf(
+              "%s: no free registers or reorder entries for %0d cycles", phase, STALL_LIMIT));
+        return;
+      end
+      step();
+      if (stop_midway && generated == instructions / 2) return;
+    end
+    drain_and_sweep(phase);
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed = 1;
+    int unsigned instructions = 12000;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("instructions=%d", instructions));
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    squashes = 0;
+    instr_count = 0;
+    uop_seq = 0;
+    last_vd = 0;
+    front_hold = 1'b0;
+    wr_hold = 1'b0;
+    rd_hold = 1'b0;
+
+    $display("unit-exec: VLEN %0d, %0d lanes, %0d physical registers, seed %0d", VLEN, LANES,
+             PHYS_REGS, seed);
+
+    // chaining from a clean reset
+    reset_cluster(RESET_CYCLES);
+    measure_chaining();
+    drain_and_sweep("chaining");
+    close_test("chaining");
+
+    // random traffic with full rates, then with backpressure and squashes
+    front_pct = 100;
+    mem_ready_pct = 100;
+    squash_per_mille = 0;
+    run_random("random, full rate", instructions / 3, 1'b0);
+    close_test("random, full rate");
+    front_pct = 70;
+    mem_ready_pct = 40;
+    squash_per_mille = 8;
+    run_random("random, backpressure and squash", instructions / 3, 1'b0);
+    close_test("random, backpressure and squash");
+
+    // reset in the middle of traffic, then traffic again
+    front_pct = 90;
+    mem_ready_pct = 60;
+    squash_per_mille = 4;
+    run_random("before mid-traffic reset", instructions / 3, 1'b1);
+    reset_cluster(1 + $urandom % 4);
+    run_random("after mid-traffic reset", instructions / 3, 1'b0);
+    close_test("mid-traffic reset");
+
+    $display("unit-exec: %0d data checks, %0d squashes, %0d instructions", checks, squashes,
+             instr_count);
+    $display("unit-exec: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "unit-exec failed");
+    $finish;
+  end
+
+  // PIPE WRITES
+  // Every beat a pipe writes is compared with the model as it is written,
+  // which catches a bad result before any later read hides it.
+  for (genvar l = 0; l < LANES; l++) begin : g_write_check
+    for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
+      always @(negedge clk) begin
+        if (!rst && g_lane[l].u_lane.pipe_wr_valid[p]) begin
+          automatic logic [PREG_W-1:0] r = g_lane[l].u_lane.pipe_wr_preg[p];
+          automatic logic b = g_lane[l].u_lane.pipe_wr_beat[p];
+          automatic logic [63:0] want = model_reg[r][128*l+64*b+:64];
+          checks++;
+          if (g_lane[l].u_lane.pipe_wr_data[p] !== want) begin
+            error($sformatf(
+                  "lane %0d pipe %0d wrote p%0d beat %0d %h, expected %h",
+                  l,
+                  p,
+                  r,
+                  b,
+                  g_lane[l].u_lane.pipe_wr_data[p],
+                  want
+                  ));
+          end
+        end
+      end
+    end
+  end
+
+  // A micro-op selected after a squash never belongs to the squashed ones.
+  always @(negedge clk) begin
+    for (int unsigned p = 0; p < INT_PIPES; p++) begin
+      if (!rst && lane_cmd.pipe_cmd[p].valid && !lane_cmd.pipe_cmd[p].beat
+          && squashed_dst[lane_cmd.pipe_cmd[p].pdst] && cycle > squash_cycle + 1) begin
+        error($sformatf("squashed micro-op for p%0d started", lane_cmd.pipe_cmd[p].pdst));
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    #2;
+    if (trace && vrf.wr_valid && vrf.wr_ready) begin
+      $display("TRACE %0d vrf write p%0d beat %0d", cycle, vrf.wr_preg, vrf.wr_beat);
+    end
+    if (trace && vrf.rd_valid && vrf.rd_ready) begin
+      $display("TRACE %0d vrf read p%0d beat %0d", cycle, vrf.rd_preg, vrf.rd_beat);
+    end
+    if (trace && vrf.done_valid) $display("TRACE %0d vrf done p%0d", cycle, vrf.done_preg);
+  end
+
+  // Cycle watchdog
+  initial begin
+    int unsigned limit = 400000;
+    void'($value$plusargs("cycles=%d", limit));
+    wait (cycle > limit);
+    $display("ERROR: watchdog at cycle %0d", cycle);
+    $display("unit-exec: %0d passed, %0d failed", tests_passed, tests_failed + 1);
+    $fatal(1, "unit-exec watchdog");
+  end
+
+endmodule

@@ -1,0 +1,180 @@
+// Bank schedule and command formats of the execution cluster.
+package kok_exec_pkg;
+
+  import kok_pkg::*;
+
+  // PIPES AND BANKS
+  localparam int unsigned INT_PIPES = 2;
+  localparam int unsigned PIPE_ALU = 0;
+  localparam int unsigned PIPE_FXP = 1;
+  localparam int unsigned READ_PORTS = 2;  // per bank
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
+  localparam int unsigned LANE_BYTES = LANE_BEAT_BITS / 8;
+  localparam int unsigned SLICE_BITS = LANE_REG_BYTES * 8;  // both beats of one lane
+  localparam int unsigned FRAG_W = VLENB;  // mask bits of one micro-op at most
+  localparam int unsigned FRAG_GRAIN = VLENB / 8;  // elements of one register at SEW 64
+
+  // SCHEDULE
+  // Offsets count cycles from the select cycle of an unmasked micro-op. A
+  // masked micro-op reads v0 one cycle after select and runs every later
+  // access one cycle later than an unmasked one.
+  localparam int unsigned SLOT_OFFSETS = 6;
+  localparam int unsigned OFF_MASK_READ = 1;
+  localparam int unsigned OFF_SRC_READ = 1;
+  localparam int unsigned OFF_OLD_READ = 2;
+  localparam int unsigned OFF_WRITE = 3;
+  localparam int unsigned OFF_NET_READ = 1;
+  localparam int unsigned MASK_DELAY = 1;
+
+  // Stages of the flight record, counted from the first source read (R0).
+  localparam int unsigned FLIGHT_STAGES = 4;
+  localparam int unsigned FLIGHT_WAKE = 2;  // consumers may select from R0+3
+  localparam int unsigned FLIGHT_LAST_WRITE = 3;
+
+  typedef logic [1:0] port_count_t;
+
+  typedef struct packed {
+    port_count_t [SLOT_OFFSETS-1:0][BANKS-1:0] reads;
+    logic [SLOT_OFFSETS-1:0][BANKS-1:0]        writes;
+  } bank_slots_t;
+
+  // COMMANDS
+  // Source read command of an integer pipe, one beat per cycle.
+  typedef struct packed {
+    logic              valid;
+    logic              beat;
+    op_e               op;
+    sew_e              sew;
+    vxrm_e             vxrm;
+    logic [VL_W-1:0]   vl;
+    logic [VL_W-1:0]   vstart;
+    logic [VL_W-1:0]   elem_base;
+    logic              use_scalar;
+    logic [XLEN-1:0]   scalar;
+    logic              src1_valid;
+    logic              src2_valid;
+    logic              old_valid;
+    logic              mask_valid;
+    logic [PREG_W-1:0] psrc1;
+    logic [PREG_W-1:0] psrc2;
+    logic [PREG_W-1:0] pold;
+    logic [PREG_W-1:0] pdst;
+  } pipe_cmd_t;
+
+  // v0 read for a masked micro-op, one cycle ahead of its first source read.
+  typedef struct packed {
+    logic              valid;
+    logic [PREG_W-1:0] preg;
+    logic [VL_W-1:0]   elem_base;
+  } mask_cmd_t;
+
+  // Operand network read of the cross-lane unit.
+  typedef struct packed {
+    logic                 valid;
+    op_e                  op;
+    sew_e                 sew;
+    logic [PREG_W-1:0]    preg;
+    logic                 beat;
+    logic [ROB_IDX_W-1:0] rob_idx;
+  } net_cmd_t;
+
+  // BANK MAPPING
+  function automatic logic [BANK_W-1:0] bank_of(logic [PREG_W-1:0] preg, logic beat);
+    return {preg[0], beat};
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(logic [PREG_W-1:0] preg);
+    return ROW_W'(preg >> 1);
+  endfunction
+
+  // SLOT ARITHMETIC
+  function automatic bank_slots_t add_read(bank_slots_t slots, int unsigned offset,
+                                           logic [PREG_W-1:0] preg, logic beat);
+    bank_slots_t result = slots;
+    result.reads[offset][bank_of(preg, beat)] += 2'd1;
+    return result;
+  endfunction
+
+  function automatic bank_slots_t add_write(bank_slots_t slots, int unsigned offset,
+                                            logic [PREG_W-1:0] preg, logic beat);
+    bank_slots_t result = slots;
+    result.writes[offset][bank_of(preg, beat)] = 1'b1;
+    return result;
+  endfunction
+
+  function automatic bank_slots_t slots_add(bank_slots_t a, bank_slots_t b);
+    bank_slots_t result;
+    for (int unsigned o = 0; o < SLOT_OFFSETS; o++) begin
+      for (int unsigned k = 0; k < BANKS; k++) begin
+        result.reads[o][k]  = a.reads[o][k] + b.reads[o][k];
+        result.writes[o][k] = a.writes[o][k] | b.writes[o][k];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic slots_fit(bank_slots_t used, bank_slots_t want);
+    logic fit = 1'b1;
+    for (int unsigned o = 0; o < SLOT_OFFSETS; o++) begin
+      for (int unsigned k = 0; k < BANKS; k++) begin
+        if (3'(used.reads[o][k]) + 3'(want.reads[o][k]) > 3'(READ_PORTS)) fit = 1'b0;
+        if (used.writes[o][k] && want.writes[o][k]) fit = 1'b0;
+      end
+    end
+    return fit;
+  endfunction
+
+  // One cycle later, offset o becomes offset o-1.
+  function automatic bank_slots_t slots_advance(bank_slots_t slots);
+    bank_slots_t result = '0;
+    for (int unsigned o = 1; o < SLOT_OFFSETS; o++) begin
+      result.reads[o-1]  = slots.reads[o];
+      result.writes[o-1] = slots.writes[o];
+    end
+    return result;
+  endfunction
+
+  // Bank accesses of an integer pipe micro-op, relative to its select cycle.
+  function automatic bank_slots_t arith_slots(ruop_t ruop);
+    bank_slots_t result = '0;
+    int unsigned shift = ruop.uop.mask_valid ? MASK_DELAY : 0;
+    if (ruop.uop.mask_valid) begin
+      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b0);
+      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b1);
+    end
+    for (int unsigned b = 0; b < BEATS; b++) begin
+      if (ruop.uop.src1_valid && !ruop.uop.use_scalar) begin
+        result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc1, b[0]);
+      end
+      if (ruop.uop.src2_valid) begin
+        result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc2, b[0]);
+      end
+      if (ruop.uop.old_valid) begin
+        result = add_read(result, OFF_OLD_READ + shift + b, ruop.pold, b[0]);
+      end
+      if (ruop.uop.dst_valid) begin
+        result = add_write(result, OFF_WRITE + shift + b, ruop.pdst, b[0]);
+      end
+    end
+    return result;
+  endfunction
+
+  // Element 0 of vs2 for a scalar move.
+  function automatic bank_slots_t net_slots(ruop_t ruop);
+    return add_read('0, OFF_NET_READ, ruop.psrc2, 1'b0);
+  endfunction
+
+  function automatic logic [PHYS_REGS-1:0] preg_bit(logic valid, logic [PREG_W-1:0] preg);
+    return valid ? (PHYS_REGS'(1) << preg) : '0;
+  endfunction
+
+  // Every register a micro-op reads or writes.
+  function automatic logic [PHYS_REGS-1:0] ruop_pregs(ruop_t ruop);
+    return preg_bit(ruop.uop.src1_valid && !(ruop.uop.use_scalar && ruop.uop.unit != UNIT_MEM),
+                    ruop.psrc1) | preg_bit(ruop.uop.src2_valid, ruop.psrc2) |
+        preg_bit(ruop.uop.src3_valid, ruop.psrc3) | preg_bit(ruop.uop.old_valid, ruop.pold) |
+        preg_bit(ruop.uop.mask_valid, ruop.pmask) | preg_bit(ruop.uop.dst_valid, ruop.pdst);
+  endfunction
+
+endpackage

@@ -1,0 +1,58 @@
+// Bank commands broadcast from the issue unit to every lane and the cross-lane unit.
+interface kok_lane_if;
+
+  import kok_pkg::*;
+  import kok_exec_pkg::*;
+
+  // reset zeroing, every bank writes one row
+  logic zero_valid;
+  logic [ROW_W-1:0] zero_row;
+
+  // integer pipes and operand network
+  pipe_cmd_t pipe_cmd[INT_PIPES];  // source reads this cycle
+  mask_cmd_t mask_cmd;  // v0 read this cycle
+  net_cmd_t net_cmd;  // cross-lane source read this cycle
+
+  // load-store unit port, read in the accepting cycle, written one cycle later
+  logic vrf_rd_valid;
+  logic [PREG_W-1:0] vrf_rd_preg;
+  logic vrf_rd_beat;
+  logic vrf_wr_valid;
+  logic [PREG_W-1:0] vrf_wr_preg;
+  logic vrf_wr_beat;
+  logic [DLEN-1:0] vrf_wr_data;
+  logic [DLEN_BYTES-1:0] vrf_wr_strb;
+
+  modport issue(
+      output zero_valid,
+      output zero_row,
+      output pipe_cmd,
+      output mask_cmd,
+      output net_cmd,
+      output vrf_rd_valid,
+      output vrf_rd_preg,
+      output vrf_rd_beat,
+      output vrf_wr_valid,
+      output vrf_wr_preg,
+      output vrf_wr_beat,
+      output vrf_wr_data,
+      output vrf_wr_strb
+  );
+  modport lane(
+      input zero_valid,
+      input zero_row,
+      input pipe_cmd,
+      input mask_cmd,
+      input net_cmd,
+      input vrf_rd_valid,
+      input vrf_rd_preg,
+      input vrf_rd_beat,
+      input vrf_wr_valid,
+      input vrf_wr_preg,
+      input vrf_wr_beat,
+      input vrf_wr_data,
+      input vrf_wr_strb
+  );
+  modport xlu(input mask_cmd, input net_cmd);
+
+endinterface

@@ -1,0 +1,58 @@
+// Occupancy and select assertions of the arithmetic queue.
+module kok_issue_arith_check #(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             push,
+    input logic             push_ready,
+    input logic [DEPTH-1:0] valid,
+    input logic [DEPTH-1:0] pick,
+    input logic [DEPTH-1:0] candidate,
+    input logic             squash,
+    input logic [DEPTH-1:0] committed,
+    input logic [DEPTH-1:0] oldest,
+    input logic [DEPTH-1:0] sources_met
+);
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (rst) $countones(valid) <= DEPTH);
+
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
+
+  a_one_pick :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(pick));
+
+  a_pick_valid :
+  assert property (@(posedge clk) disable iff (rst) (pick & ~valid) == '0);
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (rst) candidate != '0 |-> pick != '0);
+
+  // The oldest micro-op with its sources ready leaves within a bound that
+  // covers the longest slot and phase wait behind the starvation guard.
+  a_oldest_leaves :
+  assert property (@(posedge clk) disable iff (rst || squash)
+      (oldest & sources_met) != '0 |-> ##[0:16] ((oldest & pick) != '0 || squash));
+
+  a_squash_drops_uncommitted :
+  assert property (@(posedge clk) disable iff (rst) squash |=> (valid & ~committed) == '0);
+
+endmodule
+
+bind kok_issue_arith_queue kok_issue_arith_check #(
+    .DEPTH(DEPTH)
+) u_arith_check (
+    .clk        (clk),
+    .rst        (rst),
+    .push       (push),
+    .push_ready (push_ready),
+    .valid      (valid),
+    .pick       (pick),
+    .candidate  (candidate),
+    .squash     (squash),
+    .committed  (committed),
+    .oldest     (oldest),
+    .sources_met(sources_met)
+);

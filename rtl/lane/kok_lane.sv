@@ -1,0 +1,253 @@
+// Register file slice of one lane with its four banks and two integer pipes.
+module kok_lane
+  import kok_pkg::*;
+  import kok_exec_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    kok_lane_if.lane cmd,
+
+    input  logic [        FRAG_W-1:0] mask_fragment,  // from the cross-lane unit
+    output logic [LANE_BEAT_BITS-1:0] vrf_rd_data,    // load-store unit read
+    output logic [    SLICE_BITS-1:0] mask_slice,     // this lane's part of v0
+    output logic [LANE_BEAT_BITS-1:0] net_slice       // operand network read
+);
+
+  // Read requesters in port order. The issue unit never lets more than two
+  // of them meet in one bank, so the order only picks the port.
+  typedef enum int unsigned {
+    READ_VRF,
+    READ_MASK_LOW,
+    READ_MASK_HIGH,
+    READ_NET,
+    READ_ALU_SRC1,
+    READ_ALU_SRC2,
+    READ_FXP_SRC1,
+    READ_FXP_SRC2,
+    READ_ALU_OLD,
+    READ_FXP_OLD,
+    READERS
+  } reader_e;
+
+  typedef enum int unsigned {
+    WRITE_VRF,
+    WRITE_ALU,
+    WRITE_FXP,
+    WRITERS
+  } writer_e;
+
+  logic [READERS-1:0] rd_valid;
+  logic [PREG_W-1:0] rd_preg[READERS];
+  logic [READERS-1:0] rd_beat;
+  logic [BANK_W-1:0] rd_bank[READERS];
+  logic [READERS-1:0] rd_port;
+  logic [BANK_W-1:0] rd_bank_q[READERS];
+  logic [READERS-1:0] rd_port_q;
+  logic [LANE_BEAT_BITS-1:0] rd_data[READERS];
+
+  logic [WRITERS-1:0] wr_valid;
+  logic [PREG_W-1:0] wr_preg[WRITERS];
+  logic [WRITERS-1:0] wr_beat;
+  logic [LANE_BEAT_BITS-1:0] wr_data[WRITERS];
+  logic [LANE_BYTES-1:0] wr_strb[WRITERS];
+
+  logic [1:0] bank_rd_en[BANKS];
+  logic [ROW_W-1:0] bank_rd_row[BANKS][READ_PORTS];
+  logic [LANE_BEAT_BITS-1:0] bank_rd_data[BANKS][READ_PORTS];
+  logic bank_wr_en[BANKS];
+  logic [ROW_W-1:0] bank_wr_row[BANKS];
+  logic [LANE_BEAT_BITS-1:0] bank_wr_data[BANKS];
+  logic [LANE_BYTES-1:0] bank_wr_strb[BANKS];
+
+  // INTEGER PIPES
+  logic [1:0] src_rd_valid[INT_PIPES];
+  logic [PREG_W-1:0] src_rd_preg[INT_PIPES][2];
+  logic [INT_PIPES-1:0] src_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] src_data[INT_PIPES][2];
+  logic [INT_PIPES-1:0] old_rd_valid;
+  logic [PREG_W-1:0] old_rd_preg[INT_PIPES];
+  logic [INT_PIPES-1:0] old_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] old_data[INT_PIPES];
+  logic [INT_PIPES-1:0] pipe_wr_valid;
+  logic [PREG_W-1:0] pipe_wr_preg[INT_PIPES];
+  logic [INT_PIPES-1:0] pipe_wr_beat;
+  logic [LANE_BEAT_BITS-1:0] pipe_wr_data[INT_PIPES];
+
+  for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
+    kok_lane_pipe #(
+        .LANE(LANE)
+    ) u_pipe (
+        .clk          (clk),
+        .rst          (rst),
+        .cmd          (cmd.pipe_cmd[p]),
+        .mask_fragment(mask_fragment),
+        .src_rd_valid (src_rd_valid[p]),
+        .src_rd_preg  (src_rd_preg[p]),
+        .src_rd_beat  (src_rd_beat[p]),
+        .src_data     (src_data[p]),
+        .old_rd_valid (old_rd_valid[p]),
+        .old_rd_preg  (old_rd_preg[p]),
+        .old_rd_beat  (old_rd_beat[p]),
+        .old_data     (old_data[p]),
+        .wr_valid     (pipe_wr_valid[p]),
+        .wr_preg      (pipe_wr_preg[p]),
+        .wr_beat      (pipe_wr_beat[p]),
+        .wr_data      (pipe_wr_data[p])
+    );
+  end
+
+  // READ REQUESTS
+  always_comb begin
+    rd_valid[READ_VRF] = cmd.vrf_rd_valid;
+    rd_preg[READ_VRF] = cmd.vrf_rd_preg;
+    rd_beat[READ_VRF] = cmd.vrf_rd_beat;
+
+    rd_valid[READ_MASK_LOW] = cmd.mask_cmd.valid;
+    rd_preg[READ_MASK_LOW] = cmd.mask_cmd.preg;
+    rd_beat[READ_MASK_LOW] = 1'b0;
+    rd_valid[READ_MASK_HIGH] = cmd.mask_cmd.valid;
+    rd_preg[READ_MASK_HIGH] = cmd.mask_cmd.preg;
+    rd_beat[READ_MASK_HIGH] = 1'b1;
+
+    rd_valid[READ_NET] = cmd.net_cmd.valid;
+    rd_preg[READ_NET] = cmd.net_cmd.preg;
+    rd_beat[READ_NET] = cmd.net_cmd.beat;
+
+    for (int unsigned p = 0; p < INT_PIPES; p++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        rd_valid[READ_ALU_SRC1+2*p+s] = src_rd_valid[p][s];
+        rd_preg[READ_ALU_SRC1+2*p+s]  = src_rd_preg[p][s];
+        rd_beat[READ_ALU_SRC1+2*p+s]  = src_rd_beat[p];
+      end
+      rd_valid[READ_ALU_OLD+p] = old_rd_valid[p];
+      rd_preg[READ_ALU_OLD+p]  = old_rd_preg[p];
+      rd_beat[READ_ALU_OLD+p]  = old_rd_beat[p];
+    end
+  end
+
+  // PORT ASSIGNMENT
+  // A requester takes port 1 when an earlier requester uses the same bank.
+  always_comb begin
+    for (int unsigned i = 0; i < READERS; i++) begin
+      rd_bank[i] = bank_of(rd_preg[i], rd_beat[i]);
+      rd_port[i] = 1'b0;
+      for (int unsigned j = 0; j < i; j++) begin
+        if (rd_valid[j] && rd_bank[j] == rd_bank[i]) rd_port[i] = 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < BANKS; k++) begin
+      bank_rd_en[k] = '0;
+      bank_rd_row[k][0] = '0;
+      bank_rd_row[k][1] = '0;
+      for (int unsigned i = 0; i < READERS; i++) begin
+        if (rd_valid[i] && rd_bank[i] == BANK_W'(k)) begin
+          bank_rd_en[k][rd_port[i]]  = 1'b1;
+          bank_rd_row[k][rd_port[i]] = row_of(rd_preg[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < READERS; i++) begin
+      rd_bank_q[i] <= rd_bank[i];
+      rd_port_q[i] <= rd_port[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < READERS; i++) begin
+      rd_data[i] = bank_rd_data[rd_bank_q[i]][rd_port_q[i]];
+    end
+  end
+
+  // READ DATA
+  always_comb begin
+    for (int unsigned p = 0; p < INT_PIPES; p++) begin
+      src_data[p][0] = rd_data[READ_ALU_SRC1+2*p];
+      src_data[p][1] = rd_data[READ_ALU_SRC1+2*p+1];
+      old_data[p] = rd_data[READ_ALU_OLD+p];
+    end
+  end
+
+  assign mask_slice = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
+  assign net_slice  = rd_data[READ_NET];
+
+  always_ff @(posedge clk) begin
+    vrf_rd_data <= rd_data[READ_VRF];
+  end
+
+  // WRITE REQUESTS
+  logic vrf_wr_q;
+  logic [PREG_W-1:0] vrf_wr_preg_q;
+  logic vrf_wr_beat_q;
+  logic [LANE_BEAT_BITS-1:0] vrf_wr_data_q;
+  logic [LANE_BYTES-1:0] vrf_wr_strb_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) vrf_wr_q <= 1'b0;
+    else vrf_wr_q <= cmd.vrf_wr_valid;
+    vrf_wr_preg_q <= cmd.vrf_wr_preg;
+    vrf_wr_beat_q <= cmd.vrf_wr_beat;
+    vrf_wr_data_q <= cmd.vrf_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
+    vrf_wr_strb_q <= cmd.vrf_wr_strb[LANE*LANE_BYTES+:LANE_BYTES];
+  end
+
+  always_comb begin
+    wr_valid[WRITE_VRF] = vrf_wr_q;
+    wr_preg[WRITE_VRF]  = vrf_wr_preg_q;
+    wr_beat[WRITE_VRF]  = vrf_wr_beat_q;
+    wr_data[WRITE_VRF]  = vrf_wr_data_q;
+    wr_strb[WRITE_VRF]  = vrf_wr_strb_q;
+    for (int unsigned p = 0; p < INT_PIPES; p++) begin
+      wr_valid[WRITE_ALU+p] = pipe_wr_valid[p];
+      wr_preg[WRITE_ALU+p]  = pipe_wr_preg[p];
+      wr_beat[WRITE_ALU+p]  = pipe_wr_beat[p];
+      wr_data[WRITE_ALU+p]  = pipe_wr_data[p];
+      wr_strb[WRITE_ALU+p]  = '1;
+    end
+  end
+
+  // WRITE PORTS
+  // Reset zeroing owns every write port until the issue unit accepts work.
+  always_comb begin
+    for (int unsigned k = 0; k < BANKS; k++) begin
+      bank_wr_en[k]   = cmd.zero_valid;
+      bank_wr_row[k]  = cmd.zero_row;
+      bank_wr_data[k] = '0;
+      bank_wr_strb[k] = '1;
+      for (int unsigned i = 0; i < WRITERS; i++) begin
+        if (wr_valid[i] && bank_of(wr_preg[i], wr_beat[i]) == BANK_W'(k)) begin
+          bank_wr_en[k]   = 1'b1;
+          bank_wr_row[k]  = row_of(wr_preg[i]);
+          bank_wr_data[k] = wr_data[i];
+          bank_wr_strb[k] = wr_strb[i];
+        end
+      end
+    end
+  end
+
+  // BANKS
+  for (genvar k = 0; k < BANKS; k++) begin : g_bank
+    kok_ram_2r1w #(
+        .WIDTH(LANE_BEAT_BITS),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .clk     (clk),
+        .rd0_en  (bank_rd_en[k][0]),
+        .rd0_addr(bank_rd_row[k][0]),
+        .rd0_data(bank_rd_data[k][0]),
+        .rd1_en  (bank_rd_en[k][1]),
+        .rd1_addr(bank_rd_row[k][1]),
+        .rd1_data(bank_rd_data[k][1]),
+        .wr_en   (bank_wr_en[k]),
+        .wr_addr (bank_wr_row[k]),
+        .wr_data (bank_wr_data[k]),
+        .wr_strb (bank_wr_strb[k])
+    );
+  end
+
+endmodule
