@@ -173,3 +173,206 @@ survivor.
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
 draw replaces. At most two rows may be ``waived``. A unit joins by adding
 its folder name to ``joined.list`` once its own tests pass.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the whole build (top ``kok_vpu``) with the
+synthesis step of the OpenROAD flow, maps it to the ASAP7 RVT cells at the
+slow corner (SS, 0.63 V, 100 C) and times the netlist with OpenSTA against
+the same libraries. The flow is found through ``FLOW_HOME``, which must name
+the ``flow`` folder of an OpenROAD-flow-scripts installation with its own
+Yosys and OpenROAD. OpenSTA (``sta``) and ``python3`` must be on ``PATH``.
+Each run starts with the flow's ``clean_synth``, writes into
+``build/$(BUILD)/syn`` and uses two threads.
+
+The flow reads ``syn/config.mk`` and ``syn/constraint.sdc``, which are meant
+to serve ``make pnr`` as well. The settings that differ from the flow's
+defaults are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND = slang``
+     - the RTL uses interfaces, packages and other SystemVerilog that only
+       the slang frontend reads
+   * - ``SYNTH_SLANG_ARGS = --unroll-limit=100000``
+     - the age matrices of the line buffer victim choice and the detection
+       table unroll past slang's default of 4,000 iterations
+   * - ``SYNTH_ARGS = -noabc -nofsm -noshare``
+     - ABC runs once, at the end, on the liberty cells. FSM extraction spent over
+       five minutes on one line buffer register and SAT-based sharing over
+       ten minutes on the large build, neither finishing. State encodings
+       and shared operators are chosen in the RTL
+   * - ``ADDER_MAP_FILE`` empty
+     - adders are left to ABC
+   * - ``SYNTH_CANONICALIZE_TCL = syn/keep_units.tcl``
+     - keeps every unit as its own module, so cells and paths can be
+       reported per unit. Logic is not optimized across unit boundaries
+   * - ``CORNER = WC``, ``CORNERS = WC BC``
+     - maps at the slow corner and gives the layout flow both corners
+
+Constraints
+~~~~~~~~~~~
+
+Every port is assumed to face a flop on the same clock in the scalar core,
+the MMU or the AXI fabric, which gets 30% of the period on its side of the
+boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Constraint
+     - Value
+     - Note
+   * - ``clk`` period
+     - 2222 ps
+     - 450 MHz, ideal clock before placement
+   * - input delay, maximum and minimum
+     - 667 ps, 111 ps
+     - 30% and 5% of the period, on every input but ``clk``
+   * - output delay, maximum and minimum
+     - 667 ps, 44 ps
+     - 30% and 2% of the period, on every output
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+     -
+   * - output load
+     - 3.9 fF
+     - four ``BUFx2`` inputs, the flow's ABC load
+   * - ``rst``
+     - false path before placement
+     - see below
+
+The synchronous reset goes from its port to every unit on one net. The net
+is unbuffered until placement, so its delay in a pre-layout run means
+nothing. ``syn/timing.tcl`` sets ``pre_layout`` before it reads the SDC, and
+the SDC then cuts every path from ``rst``, so only data paths are reported.
+The flow's own stages read the SDC without that variable and time the reset.
+
+RAM arrays
+~~~~~~~~~~
+
+The flow refuses an inferred memory of more than 4,096 bits
+(``SYNTH_MEMORY_MAX_BITS``), and these RAM wrapper instances are larger:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 15 20
+
+   * - Instance
+     - Wrapper
+     - Build
+     - Words x bits
+   * - ``u_vlsu.u_ldq.u_slots``
+     - ``kok_ram_1r1w``
+     - large
+     - 64 x 512
+   * - ``u_lbuf.u_mshr.g_beat[0].u_data``
+     - ``kok_ram_1r1w``
+     - large
+     - 48 x 512
+   * - ``u_lbuf.u_lines.u_data``
+     - ``kok_ram_2r1w``
+     - large
+     - 32 x 512
+   * - ``u_vlsu.u_stq.u_addresses``
+     - ``kok_ram_1r1w``
+     - large
+     - 256 x 52
+   * - ``u_vlsu.u_ldq.u_slots``
+     - ``kok_ram_1r1w``
+     - small
+     - 32 x 512
+
+The wrappers do not map to the fakeram macros yet, so ``make synth`` raises
+the limit to 32,768 bits on the command line and synthesizes these arrays as
+flops. Cell counts, area and the paths through these arrays are therefore a
+pre-layout estimate only. ``syn/config.mk`` keeps the flow's limit, so
+``make pnr`` will refuse the arrays until the wrappers map to macros.
+
+Reports
+~~~~~~~
+
+``scripts/timing_report.py`` reads the flow's cell report
+(``synth_stat.txt``) and the OpenSTA reports that ``syn/timing.tcl`` writes
+to ``reports/asap7/kok_vpu/base/timing``, and prints the summary that is
+also kept in ``build/$(BUILD)/syn/summary.txt``. It gives the cells and area
+of every unit, the failing endpoints and negative slack per unit, and the
+five worst setup paths of each unit by start and end point. A path belongs
+to the unit of its capturing flop, and paths to output ports are listed
+under the top level. Negative slack does not fail the target, and those
+paths are printed again as a list of failing setup paths. A missing report,
+a unit without cells or paths, or cell counts that do not add up to the
+design total fail the target.
+
+Results
+~~~~~~~
+
+The small build was measured with ``make synth BUILD=small``. It has
+543,017 cells and 71,600 um2 of cell area, and it meets setup at the slow
+corner with a worst slack of 77 ps and no failing endpoint. The worst path
+of each unit is listed below, with slack in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Unit
+     - Cells
+     - Slack
+     - Worst path
+   * - ``kok_sequencer``
+     - 4,515
+     - 669
+     - ``u_dispatch_queue.entries`` to ``u_splitter.hold``
+   * - ``kok_rename``
+     - 12,578
+     - 1,037
+     - ``u_rob`` ``head_seq`` to ``u_rename`` ``draining``
+   * - ``kok_rob``
+     - 23,419
+     - 1,130
+     - an unnamed ``u_rob`` flop to ``u_scalar_ram.rd_data``
+   * - ``kok_issue``
+     - 36,993
+     - 447
+     - ``u_vlsu`` ``u_agen.g_line_va`` to ``u_mem_queue.tail``
+   * - ``kok_lane`` (two)
+     - 146,899
+     - 77
+     - ``u_vlsu`` through ``u_issue`` to a lane's ``g_bank[2].u_bank.rd1_data``
+   * - ``kok_xlu``
+     - 1,446
+     - 1,551
+     - lane ``rd_bank_q`` to ``done_scalar``
+   * - ``kok_vlsu``
+     - 183,311
+     - 256
+     - an unnamed ``u_rob`` flop to ``u_stq.f_last``
+   * - ``kok_lbuf``
+     - 125,935
+     - 794
+     - ``inval_line`` port to ``u_lines.u_data.mem``
+   * - top level
+     - 7,921
+     - 785
+     - ``u_vlsu`` ``u_stq.retire_ptr`` to ``status_busy``
+
+More than half of the flops in ``kok_vlsu`` and ``kok_lbuf`` belong to RAM
+wrapper arrays, so their cells and area will shrink once the wrappers map
+to macros. Note that the worst lane path crosses three units before it
+reaches a register bank, and it has no wire delay yet. ``check_setup`` reports ``axi_bready`` and
+``axi_rready`` as unconstrained, because they depend only on ``rst``.
+
+The large build has not been measured yet. A run of
+``make synth BUILD=large`` spends most of its time in ABC, about ten minutes
+for each of the eight lane modules, and had not finished when these
+figures were written.
+
+Hold, the fast corner and post-layout timing are not checked by
+``make synth``.

@@ -1,0 +1,36 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= kok_vpu
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# SOURCES
+# File list entries are relative to the repository root.
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BUILD ?= large
+file_list = $(foreach entry,$(shell sed -e 's|//.*||' -e 's/^[[:space:]]*-f[[:space:]]*/@/' $(1)),$(if $(filter @%,$(entry)),$(call file_list,$(PROJECT_ROOT)/$(entry:@%=%)),$(PROJECT_ROOT)/$(entry)))
+
+export VERILOG_FILES := $(call file_list,$(PROJECT_ROOT)/rtl/$(BUILD).f)
+export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+# FSM extraction and SAT-based resource sharing are skipped. On the large
+# build the first spent over five minutes on the line buffer's fill index
+# and the second over ten minutes, neither finishing. State encodings and
+# shared operators are chosen in the RTL.
+export SYNTH_ARGS = -noabc -nofsm -noshare
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/keep_units.tcl
+export ADDER_MAP_FILE :=
+
+# The victim and detection-table age matrices unroll past the default
+# limit of 4,000 loop iterations.
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
