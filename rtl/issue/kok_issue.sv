@@ -368,6 +368,10 @@ module kok_issue
     if (mask_hold_valid) preg.issue_busy |= ruop_pregs(mask_hold);
     if (net_cmd.valid) preg.issue_busy |= preg_bit(1'b1, net_cmd.preg);
     for (int unsigned s = 0; s < FLIGHT_STAGES; s++) preg.issue_busy |= flight[s].pregs;
+
+    // A loaded register stays busy until written is set a cycle after done,
+    // so rename cannot hand it out while that late update is pending.
+    preg.issue_busy |= load_done_pregs | preg_bit(load_done_late, load_done_late_preg);
   end
 
 endmodule
