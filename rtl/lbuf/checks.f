@@ -1,0 +1,3 @@
+rtl/lbuf/kok_lbuf_check.sv
+rtl/lbuf/kok_lbuf_lines_check.sv
+rtl/lbuf/kok_lbuf_mshr_check.sv

@@ -1,0 +1,6 @@
+rtl/lbuf/kok_lbuf_lru.sv
+rtl/lbuf/kok_lbuf_lines.sv
+rtl/lbuf/kok_lbuf_detect.sv
+rtl/lbuf/kok_lbuf_mshr.sv
+rtl/lbuf/kok_lbuf_write.sv
+rtl/lbuf/kok_lbuf.sv

@@ -256,6 +256,7 @@ module kok_vpu
   kok_lbuf u_lbuf (
       .clk            (clk),
       .rst            (rst),
+      .init_done      (ctrl.init_done),
       .lbuf           (lbuf),
       .inval_valid    (inval_valid),
       .inval_ready    (inval_ready),

@@ -1,0 +1,924 @@
+// Unit testbench of the line buffer with its own memory model and reference data.
+module kok_lbuf_tb;
+
+  import kok_pkg::*;
+
+  typedef logic [LINE_ADDR_W-1:0] line_t;
+  typedef logic [LINE_BITS-1:0] data_t;
+  typedef logic [LINE_BYTES-1:0] strb_t;
+  typedef logic [LINE_WORDS-1:0] touch_t;
+
+  typedef struct {
+    longint seq;
+    line_t line;
+    logic [LOAD_TAG_W-1:0] tag;
+    logic indexed;
+    touch_t touch;
+  } load_t;
+
+  typedef struct {
+    longint seq;
+    line_t  line;
+    data_t  data;
+    strb_t  strb;
+  } store_t;
+
+  typedef struct {
+    line_t line;
+    touch_t touch;
+    data_t expect_data;
+    data_t other_data;  // also right when memory changed while it was in flight
+    longint issued;
+    logic measured;  // hot-table request from the second pass on
+  } expect_t;
+
+  localparam int unsigned WATCHDOG = 20000;  // cycles without progress
+  localparam int unsigned QUEUE_LIMIT = 4;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // DESIGN UNDER TEST
+  kok_lbuf_if lbuf ();
+
+  logic                          inval_valid;
+  logic                          inval_ready;
+  line_t                         inval_line;
+  logic                          inval_all;
+  logic                          axi_awvalid;
+  logic                          axi_awready;
+  logic         [  AXI_ID_W-1:0] axi_awid;
+  logic         [      PA_W-1:0] axi_awaddr;
+  logic         [           7:0] axi_awlen;
+  logic         [           2:0] axi_awsize;
+  logic         [           1:0] axi_awburst;
+  logic                          axi_awlock;
+  logic         [           3:0] axi_awcache;
+  logic         [           2:0] axi_awprot;
+  logic                          axi_wvalid;
+  logic                          axi_wready;
+  logic         [AXI_DATA_W-1:0] axi_wdata;
+  logic         [AXI_STRB_W-1:0] axi_wstrb;
+  logic                          axi_wlast;
+  logic                          axi_bvalid;
+  logic                          axi_bready;
+  logic         [  AXI_ID_W-1:0] axi_bid;
+  logic         [           1:0] axi_bresp;
+  logic                          axi_arvalid;
+  logic                          axi_arready;
+  logic         [  AXI_ID_W-1:0] axi_arid;
+  logic         [      PA_W-1:0] axi_araddr;
+  logic         [           7:0] axi_arlen;
+  logic         [           2:0] axi_arsize;
+  logic         [           1:0] axi_arburst;
+  logic                          axi_arlock;
+  logic         [           3:0] axi_arcache;
+  logic         [           2:0] axi_arprot;
+  logic                          axi_rvalid;
+  logic                          axi_rready;
+  logic         [  AXI_ID_W-1:0] axi_rid;
+  logic         [AXI_DATA_W-1:0] axi_rdata;
+  logic         [           1:0] axi_rresp;
+  logic                          axi_rlast;
+  logic                          bus_error_valid;
+  logic         [      PA_W-1:0] bus_error_addr;
+  logic                          bus_error_write;
+  logic                          trace_valid;
+  logic         [           1:0] trace_kind;
+  line_t                         trace_line;
+  touch_t                        trace_touch;
+  logic                          trace_temporal;
+  lbuf_events_t                  events;
+
+  kok_lbuf u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (1'b1),
+      .lbuf           (lbuf),
+      .inval_valid    (inval_valid),
+      .inval_ready    (inval_ready),
+      .inval_line     (inval_line),
+      .inval_all      (inval_all),
+      .axi_awvalid    (axi_awvalid),
+      .axi_awready    (axi_awready),
+      .axi_awid       (axi_awid),
+      .axi_awaddr     (axi_awaddr),
+      .axi_awlen      (axi_awlen),
+      .axi_awsize     (axi_awsize),
+      .axi_awburst    (axi_awburst),
+      .axi_awlock     (axi_awlock),
+      .axi_awcache    (axi_awcache),
+      .axi_awprot     (axi_awprot),
+      .axi_wvalid     (axi_wvalid),
+      .axi_wready     (axi_wready),
+      .axi_wdata      (axi_wdata),
+      .axi_wstrb      (axi_wstrb),
+      .axi_wlast      (axi_wlast),
+      .axi_bvalid     (axi_bvalid),
+      .axi_bready     (axi_bready),
+      .axi_bid        (axi_bid),
+      .axi_bresp      (axi_bresp),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_arlock     (axi_arlock),
+      .axi_arcache    (axi_arcache),
+      .axi_arprot     (axi_arprot),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .bus_error_valid(bus_error_valid),
+      .bus_error_addr (bus_error_addr),
+      .bus_error_write(bus_error_write),
+      .trace_valid    (trace_valid),
+      .trace_kind     (trace_kind),
+      .trace_line     (trace_line),
+      .trace_touch    (trace_touch),
+      .trace_temporal (trace_temporal),
+      .events         (events)
+  );
+
+  kok_lbuf_axi_mem u_mem (
+      .clk        (clk),
+      .rst        (rst),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awid   (axi_awid),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_awsize (axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_wdata  (axi_wdata),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bid    (axi_bid),
+      .axi_bresp  (axi_bresp),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_arsize (axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rid    (axi_rid),
+      .axi_rdata  (axi_rdata),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast)
+  );
+
+  // TRAFFIC KNOBS
+  int unsigned ops_left;
+  int unsigned load_pct;
+  int unsigned indexed_pct;
+  int unsigned store_pct;
+  int unsigned inval_pct;
+  int unsigned inval_all_pct;
+  int unsigned backdoor_pct;  // memory changed behind the buffer, then invalidated
+  int unsigned pool_lines;
+  int unsigned hot_lines;  // first lines of the pool, picked half the time
+  int unsigned touch_words;  // words per load, at most
+  logic narrow_stores;  // a few bytes per store
+  line_t pool_base;
+  logic generate_on;
+
+  // REFERENCE STATE
+  load_t load_queue[$];
+  store_t store_queue[$];
+  store_t stores_open[$];  // accepted or queued, not yet acknowledged
+  expect_t expects[LOAD_TAGS];
+  logic [LOAD_TAGS-1:0] tag_busy;
+  logic inval_pending;
+  logic inval_req_all;
+  line_t inval_req_line;
+  logic probe_valid;  // next load reads the line just changed behind the buffer
+  line_t probe_line;
+  logic inval_fence;  // no new traffic until the invalidate is accepted
+  longint seq;
+  longint now;
+  longint last_progress;
+  int unsigned loads_done;
+  int unsigned stores_done;
+  int unsigned read_error_rsp;
+  int unsigned bus_error_reads;
+  int unsigned bus_error_writes;
+  int unsigned ack_index;  // next entry of the memory's B error order
+  int unsigned errors;
+  int unsigned trace_count[3];
+  int unsigned event_count[11];
+  int unsigned first_cycle_loads;  // accepted in the first cycle after reset
+  int unsigned second_choice;  // fills that took the second victim
+  int unsigned victim_retry;  // cycles a fill found no usable victim
+
+  // hot table gathered alongside a sparse gather, one request of each in turn
+  logic hot_mode;
+  int unsigned hot_table_lines;
+  int unsigned sparse_lines;
+  int unsigned hot_next;
+  int unsigned sparse_next;
+  int unsigned hot_lookups;
+  int unsigned hot_hits;
+
+  function automatic int unsigned pick(int unsigned limit);
+    return (limit == 0) ? 0 : $urandom_range(limit - 1, 0);
+  endfunction
+
+  function automatic logic chance(int unsigned pct);
+    return pick(100) < pct;
+  endfunction
+
+  function automatic strb_t touch_bytes(touch_t touch);
+    strb_t strb;
+    for (int unsigned w = 0; w < LINE_WORDS; w++) strb[4*w+:4] = {4{touch[w]}};
+    return strb;
+  endfunction
+
+  function automatic line_t pick_line();
+    if (hot_lines > 0 && chance(50)) return pool_base + line_t'(pick(hot_lines));
+    return pool_base + line_t'(pick(pool_lines));
+  endfunction
+
+  function automatic logic overlaps_store(line_t line, strb_t strb);
+    foreach (stores_open[i]) begin
+      if (stores_open[i].line == line && (stores_open[i].strb & strb) != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic store_in_flight(line_t line);
+    foreach (stores_open[i]) if (stores_open[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("[%0t] ERROR: %s", $time, message);
+  endfunction
+
+  task automatic clear_traffic();
+    load_queue.delete();
+    store_queue.delete();
+    stores_open.delete();
+    tag_busy = '0;
+    inval_pending = 1'b0;
+    inval_fence = 1'b0;
+    probe_valid = 1'b0;
+    ack_index = u_mem.b_error_order.size();
+  endtask
+
+  // GENERATOR
+  task automatic generate_op();
+    int unsigned kind;
+    kind = pick(100);
+    if (hot_mode) begin
+      load_t ld;
+      int free[$];
+      logic hot;
+      if (load_queue.size() >= QUEUE_LIMIT) return;
+      for (int unsigned t = 0; t < LOAD_TAGS; t++) if (!tag_busy[t]) free.push_back(t);
+      if (free.size() == 0) return;
+      hot = (ops_left % 2 == 0);
+      ld.seq = seq++;
+      ld.tag = LOAD_TAG_W'(free[pick(free.size())]);
+      ld.indexed = 1'b1;
+      // one 64-bit element per request
+      ld.touch = touch_t'(2'b11) << (2 * pick(LINE_WORDS / 2));
+      if (hot) begin
+        ld.line = pool_base + line_t'(hot_next % hot_table_lines);
+        hot_next++;
+      end else begin
+        ld.line = pool_base + line_t'(hot_table_lines + sparse_next % sparse_lines);
+        sparse_next++;
+      end
+      tag_busy[ld.tag] = 1'b1;
+      expects[ld.tag].line = ld.line;
+      expects[ld.tag].touch = ld.touch;
+      expects[ld.tag].expect_data = u_mem.read_line(ld.line);
+      expects[ld.tag].other_data = expects[ld.tag].expect_data;
+      expects[ld.tag].issued = now;
+      expects[ld.tag].measured = hot && sparse_next > sparse_lines;
+      load_queue.push_back(ld);
+      ops_left--;
+    end else if (kind < load_pct) begin
+      load_t ld;
+      int free[$];
+      if (load_queue.size() >= QUEUE_LIMIT) return;
+      for (int unsigned t = 0; t < LOAD_TAGS; t++) if (!tag_busy[t]) free.push_back(t);
+      if (free.size() == 0) return;
+      ld.line  = probe_valid ? probe_line : pick_line();
+      ld.touch = '0;
+      for (int unsigned k = 0; k <= pick(touch_words); k++) ld.touch[pick(LINE_WORDS)] = 1'b1;
+      // The load-store unit holds a load that overlaps an undrained store.
+      if (overlaps_store(ld.line, touch_bytes(ld.touch))) return;
+      ld.seq = seq++;
+      ld.tag = LOAD_TAG_W'(free[pick(free.size())]);
+      ld.indexed = probe_valid || chance(indexed_pct);
+      probe_valid = 1'b0;
+      tag_busy[ld.tag] = 1'b1;
+      expects[ld.tag].line = ld.line;
+      expects[ld.tag].touch = ld.touch;
+      expects[ld.tag].expect_data = u_mem.read_line(ld.line);
+      expects[ld.tag].other_data = expects[ld.tag].expect_data;
+      expects[ld.tag].issued = now;
+      expects[ld.tag].measured = 1'b0;
+      load_queue.push_back(ld);
+      ops_left--;
+    end else if (kind < load_pct + store_pct) begin
+      store_t st;
+      if (store_queue.size() >= QUEUE_LIMIT) return;
+      st.seq  = seq++;
+      st.line = pick_line();
+      for (int unsigned w = 0; w < LINE_BITS / 32; w++) st.data[32*w+:32] = $urandom();
+      st.strb = '0;
+      case (narrow_stores ? 1 : pick(
+          3
+      ))
+        0: st.strb = '1;
+        1: for (int unsigned k = 0; k < 1 + pick(8); k++) st.strb[pick(LINE_BYTES)] = 1'b1;
+        default: st.strb = {$urandom(), $urandom()};
+      endcase
+      if (st.strb == '0) st.strb[0] = 1'b1;
+      store_queue.push_back(st);
+      stores_open.push_back(st);
+      ops_left--;
+    end else if (kind < load_pct + store_pct + inval_pct) begin
+      if (inval_pending) return;
+      inval_pending  = 1'b1;
+      inval_req_all  = chance(inval_all_pct);
+      inval_req_line = pick_line();
+      ops_left--;
+    end else if (kind < load_pct + store_pct + inval_pct + backdoor_pct) begin
+      line_t line;
+      data_t value;
+      if (inval_pending) return;
+      line = pick_line();
+      if (store_in_flight(line)) return;
+      for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
+        if (tag_busy[t] && expects[t].line == line
+            && expects[t].other_data != expects[t].expect_data) begin
+          return;
+        end
+      end
+      value = u_mem.read_line(line);
+      value[32*pick(LINE_WORDS)+:32] = $urandom();
+      u_mem.mem[line] = value;
+      // loads already issued may see either value, later ones only the new
+      for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
+        if (tag_busy[t] && expects[t].line == line) expects[t].other_data = value;
+      end
+      inval_pending = 1'b1;
+      inval_fence = 1'b1;
+      probe_line = line;
+      inval_req_all = 1'b0;
+      inval_req_line = line;
+      ops_left--;
+    end
+  endtask
+
+  // DRIVER AND CHECKS
+  // Everything runs on the clock edge with nonblocking drives, so the
+  // testbench samples the design exactly as a neighbouring unit would.
+  always @(posedge clk) begin
+    now++;
+    if ($test$plusargs("progress") && now % 1000 == 0) begin
+      $display("[%0d] ops %0d loads %0d stores %0d tags %0d open %0d", now, ops_left, loads_done,
+               stores_done, $countones(tag_busy), stores_open.size());
+    end
+    if ($test$plusargs("debug") && !rst) begin
+      if (axi_arvalid && axi_arready)
+        $display("[%0d] AR id %0d line %h", now, axi_arid, axi_araddr >> 6);
+      if (axi_rvalid && axi_rready)
+        $display("[%0d] R id %0d resp %0d last %0d", now, axi_rid, axi_rresp, axi_rlast);
+      if (lbuf.rsp_valid) $display("[%0d] RSP tag %0d err %0d", now, lbuf.rsp_tag, lbuf.rsp_error);
+      if (lbuf.ld_valid && lbuf.ld_ready)
+        $display(
+            "[%0d] LD tag %0d line %h idx %0d", now, lbuf.ld_tag, lbuf.ld_line, lbuf.ld_indexed
+        );
+    end
+    if (rst) begin
+      if (lbuf.ld_ready || lbuf.st_ready || inval_ready || axi_rready || axi_bready) begin
+        fail("a port is ready during reset");
+      end
+    end else begin
+      // accepted transfers
+      if (lbuf.ld_valid && lbuf.ld_ready) begin
+        void'(load_queue.pop_front());
+        last_progress = now;
+      end
+      if (lbuf.st_valid && lbuf.st_ready) begin
+        void'(store_queue.pop_front());
+        last_progress = now;
+      end
+      if (inval_valid && inval_ready) begin
+        probe_valid   = inval_fence;
+        inval_pending = 1'b0;
+        inval_fence   = 1'b0;
+      end
+
+      // load data
+      if (lbuf.rsp_valid) begin
+        logic [LOAD_TAG_W-1:0] tag;
+        tag = lbuf.rsp_tag;
+        last_progress = now;
+        if (!tag_busy[tag]) begin
+          fail($sformatf("response for idle tag %0d", tag));
+        end else if (lbuf.rsp_error) begin
+          read_error_rsp++;
+          if (!u_mem.read_error_time.exists(
+                  expects[tag].line
+              ) || u_mem.read_error_time[expects[tag].line] + 2000 < expects[tag].issued) begin
+            fail($sformatf(
+                 "error response for line %h without a recent fill error", expects[tag].line));
+          end
+        end else begin
+          for (int unsigned w = 0; w < LINE_WORDS; w++) begin
+            if (expects[tag].touch[w]
+                && lbuf.rsp_data[32*w+:32] != expects[tag].expect_data[32*w+:32]
+                && lbuf.rsp_data[32*w+:32] != expects[tag].other_data[32*w+:32]) begin
+              fail($sformatf(
+                   "tag %0d line %h word %0d: got %h expected %h",
+                   tag,
+                   expects[tag].line,
+                   w,
+                   lbuf.rsp_data[32*w+:32],
+                   expects[tag].expect_data[32*w+:32]
+                   ));
+            end
+          end
+        end
+        tag_busy[tag] = 1'b0;
+        loads_done++;
+      end
+
+      // write acknowledgements, in order, with the memory's error flags
+      if (lbuf.ack_valid) begin
+        last_progress = now;
+        if (stores_open.size() == 0) begin
+          fail("acknowledge with no store open");
+        end else begin
+          void'(stores_open.pop_front());
+          if (ack_index >= u_mem.b_error_order.size()) fail("acknowledge before its B");
+          else if (u_mem.b_error_order[ack_index] != lbuf.ack_error)
+            fail("ack_error differs from B");
+          ack_index++;
+        end
+        stores_done++;
+      end
+
+      if (bus_error_valid) begin
+        if (bus_error_write) bus_error_writes++;
+        else bus_error_reads++;
+        if (bus_error_addr[LINE_OFFSET_W-1:0] != '0) fail("bus error address not line aligned");
+      end
+
+      if (trace_valid) begin
+        if (trace_kind > TRACE_EVICT) fail("unknown trace kind");
+        else trace_count[trace_kind]++;
+        if (trace_kind != TRACE_HIT && trace_touch == '0) fail("traced tour with no word touched");
+      end
+      if (u_dut.fill_take && !u_dut.u_lines.first_ok) second_choice++;
+      if (u_dut.install_try && !u_dut.victim_ok) victim_retry++;
+      if (u_dut.look_go && tag_busy[u_dut.look.tag] && expects[u_dut.look.tag].measured) begin
+        hot_lookups++;
+        if (u_dut.look_hit) hot_hits++;
+      end
+      for (int unsigned e = 0; e < 11; e++) event_count[e] += int'(events[10-e]);
+
+      // new traffic
+      if (generate_on && ops_left > 0 && !inval_fence) generate_op();
+    end
+
+    // drive the heads of the queues
+    lbuf.ld_valid <= load_queue.size() > 0;
+    if (load_queue.size() > 0) begin
+      lbuf.ld_line <= load_queue[0].line;
+      lbuf.ld_tag <= load_queue[0].tag;
+      lbuf.ld_indexed <= load_queue[0].indexed;
+      lbuf.ld_touch <= load_queue[0].touch;
+    end
+    // a store goes only once every older load is accepted
+    lbuf.st_valid <= store_queue.size() > 0
+        && (load_queue.size() == 0 || load_queue[0].seq > store_queue[0].seq);
+    if (store_queue.size() > 0) begin
+      lbuf.st_line <= store_queue[0].line;
+      lbuf.st_data <= store_queue[0].data;
+      lbuf.st_strb <= store_queue[0].strb;
+    end
+    inval_valid <= inval_pending;
+    inval_all   <= inval_req_all;
+    inval_line  <= inval_req_line;
+  end
+
+  // Directed loads are queued between clock edges, so the driver presents
+  // them on the next edge without racing it.
+  task automatic queue_load(line_t line, logic [LOAD_TAG_W-1:0] tag, data_t other);
+    load_t ld;
+    ld.seq = seq++;
+    ld.line = line;
+    ld.tag = tag;
+    ld.indexed = 1'b1;
+    ld.touch = '1;
+    tag_busy[tag] = 1'b1;
+    expects[tag].line = line;
+    expects[tag].touch = ld.touch;
+    expects[tag].expect_data = u_mem.read_line(line);
+    expects[tag].other_data = other;
+    expects[tag].issued = now;
+    expects[tag].measured = 1'b0;
+    load_queue.push_back(ld);
+  endtask
+
+  // TEST SEQUENCE
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned ar_count_start;
+  logic count_axi_events;
+  int unsigned aw_count_start;
+
+  task automatic set_defaults();
+    load_pct = 60;
+    indexed_pct = 70;
+    store_pct = 30;
+    inval_pct = 0;
+    inval_all_pct = 0;
+    backdoor_pct = 0;
+    pool_lines = 64;
+    hot_lines = 0;
+    touch_words = 2;
+    narrow_stores = 1'b0;
+    hot_mode = 1'b0;
+    pool_base = line_t'({$urandom(), $urandom()}) & ~line_t'(16'hffff);
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 40;
+    u_mem.ready_pct = 80;
+    u_mem.valid_pct = 80;
+    u_mem.read_error_pct = 0;
+    u_mem.write_error_pct = 0;
+  endtask
+
+  task automatic reset_dut(int unsigned cycles);
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    clear_traffic();
+    rst <= 1'b0;
+  endtask
+
+  task automatic drain();
+    generate_on   = 1'b0;
+    last_progress = now;
+    while ((load_queue.size() > 0 || store_queue.size() > 0 || stores_open.size() > 0
+            || tag_busy != '0 || inval_pending) && now - last_progress < WATCHDOG) begin
+      @(posedge clk);
+    end
+    if (now - last_progress >= WATCHDOG) begin
+      fail($sformatf(
+           "watchdog: %0d loads queued, %0d tags busy, %0d stores open",
+           load_queue.size(),
+           $countones(
+               tag_busy
+           ),
+           stores_open.size()
+           ));
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic run_ops(int unsigned count);
+    ops_left = count;
+    generate_on = 1'b1;
+    last_progress = now;
+    while (ops_left > 0 && now - last_progress < WATCHDOG) @(posedge clk);
+    drain();
+  endtask
+
+  task automatic finish_test(string name, int unsigned errors_before, logic extra_ok, string extra);
+    if (!extra_ok) fail(extra);
+    // A handshake in the last cycle before a reset is seen by the memory
+    // but its event is cleared, so the reset test skips this comparison.
+    if (count_axi_events && (event_count[8] != u_mem.ar_count - ar_count_start)
+        || count_axi_events && (event_count[9] != u_mem.aw_count - aw_count_start)) begin
+      fail($sformatf(
+           "AXI events %0d/%0d, handshakes %0d/%0d",
+           event_count[8],
+           event_count[9],
+           u_mem.ar_count - ar_count_start,
+           u_mem.aw_count - aw_count_start
+           ));
+    end
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s (loads %0d, stores %0d, traces %0d/%0d/%0d, no victim %0d)", name,
+               loads_done, stores_done, trace_count[TRACE_ALLOCATE], trace_count[TRACE_HIT],
+               trace_count[TRACE_EVICT], event_count[7]);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  task automatic start_test();
+    loads_done = 0;
+    stores_done = 0;
+    read_error_rsp = 0;
+    bus_error_reads = 0;
+    bus_error_writes = 0;
+    trace_count = '{default: 0};
+    second_choice = 0;
+    victim_retry = 0;
+    event_count = '{default: 0};
+    set_defaults();
+    reset_dut(3);
+    ar_count_start   = u_mem.ar_count;
+    aw_count_start   = u_mem.aw_count;
+    count_axi_events = 1'b1;
+  endtask
+
+  int unsigned read_errors_before;
+  int unsigned write_errors_before;
+  int unsigned errors_before;
+
+  initial begin
+    string name;
+    now = 0;
+    seq = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    generate_on = 1'b0;
+    tag_busy = '0;
+    inval_pending = 1'b0;
+    inval_fence = 1'b0;
+    probe_valid = 1'b0;
+    lbuf.ld_valid = 1'b0;
+    lbuf.st_valid = 1'b0;
+    inval_valid = 1'b0;
+    inval_req_all = 1'b0;
+    inval_req_line = '0;
+    repeat (2) @(posedge clk);
+
+    // bypass reads and writes only
+    errors_before = errors;
+    start_test();
+    indexed_pct = 0;
+    run_ops(2000);
+    finish_test("bypass", errors_before, event_count[0] == 0, "lookup counted for a bypass load");
+
+    // hot lines: hits and joins
+    errors_before = errors;
+    start_test();
+    indexed_pct = 100;
+    store_pct = 10;
+    load_pct = 90;
+    pool_lines = BUFFER_LINES / 2;
+    run_ops(3000);
+    finish_test("hits", errors_before, event_count[1] > 0 && event_count[3] > 0,
+                "no hit or no join seen");
+
+    // joins behind a few slow lines, which invalidations keep dropping
+    errors_before = errors;
+    start_test();
+    indexed_pct = 100;
+    store_pct = 0;
+    load_pct = 97;
+    inval_pct = 3;
+    inval_all_pct = 100;
+    pool_lines = 4;
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 80;
+    run_ops(3000);
+    finish_test("joins", errors_before, event_count[3] > 100, "too few joins");
+
+    // read and write races on one or two lines
+    errors_before = errors;
+    start_test();
+    load_pct = 55;
+    store_pct = 45;
+    pool_lines = 2;
+    touch_words = 1;
+    narrow_stores = 1'b1;
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 30;
+    run_ops(4000);
+    finish_test("races", errors_before, 1'b1, "");
+
+    // sparse lines touched once beside a hot table, with eviction pressure
+    errors_before = errors;
+    start_test();
+    indexed_pct = 100;
+    store_pct = 5;
+    load_pct = 95;
+    pool_lines = BUFFER_LINES * 8;
+    hot_lines = BUFFER_LINES / 2;
+    touch_words = 1;
+    run_ops(6000);
+    finish_test("eviction", errors_before,
+                event_count[5] > 0 && event_count[6] > 0 && trace_count[TRACE_EVICT] > 0,
+                "no eviction or no non-allocating fill");
+
+    // hits and store updates on every line while fills look for victims
+    errors_before = errors;
+    start_test();
+    indexed_pct = 100;
+    load_pct = 60;
+    store_pct = 40;
+    pool_lines = BUFFER_LINES * 2;
+    touch_words = 4;
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 6;
+    u_mem.ready_pct = 100;
+    u_mem.valid_pct = 100;
+    run_ops(8000);
+    $display("  second victim taken %0d times, no usable victim in %0d cycles", second_choice,
+             victim_retry);
+    finish_test("pin_pressure", errors_before, event_count[4] > 0 && second_choice > 0,
+                "no allocation or no second victim choice");
+
+    // invalidations, with memory changed behind the buffer
+    errors_before = errors;
+    start_test();
+    indexed_pct = 90;
+    load_pct = 60;
+    store_pct = 20;
+    inval_pct = 10;
+    inval_all_pct = 20;
+    backdoor_pct = 10;
+    hot_lines = 4;
+    pool_lines = BUFFER_LINES;
+    run_ops(5000);
+    finish_test("invalidate", errors_before, 1'b1, "");
+
+    // read and write errors
+    errors_before = errors;
+    start_test();
+    read_errors_before = u_mem.read_errors;
+    write_errors_before = u_mem.write_errors;
+    u_mem.read_error_pct = 15;
+    u_mem.write_error_pct = 15;
+    pool_lines = BUFFER_LINES;
+    run_ops(5000);
+    finish_test("errors", errors_before,
+                bus_error_reads == u_mem.read_errors - read_errors_before
+                && bus_error_writes == u_mem.write_errors - write_errors_before
+                && bus_error_reads > 0 && bus_error_writes > 0,
+                $sformatf(
+                "bus errors %0d/%0d, injected %0d/%0d",
+                bus_error_reads,
+                bus_error_writes,
+                u_mem.read_errors - read_errors_before,
+                u_mem.write_errors - write_errors_before
+                ));
+
+    // reset in mid-traffic, then a load and a store in the first cycle after it
+    errors_before = errors;
+    start_test();
+    first_cycle_loads = 0;
+    count_axi_events  = 1'b0;
+    for (int unsigned round = 0; round < 6; round++) begin
+      load_t  ld;
+      store_t st;
+      ops_left = 100000;
+      generate_on = 1'b1;
+      repeat (50 + pick(400)) @(posedge clk);
+      generate_on = 1'b0;
+      rst <= 1'b1;
+      repeat (1 + pick(3)) @(posedge clk);
+      clear_traffic();
+      st.seq  = seq++;
+      st.line = pool_base + line_t'(1000);
+      st.data = {LINE_BITS / 32{$urandom()}};
+      st.strb = '1;
+      store_queue.push_back(st);
+      stores_open.push_back(st);
+      ld.seq = seq++;
+      ld.line = pool_base + line_t'(1001);
+      ld.tag = '0;
+      ld.indexed = 1'b1;
+      ld.touch = '1;
+      tag_busy[0] = 1'b1;
+      expects[0].line = ld.line;
+      expects[0].touch = ld.touch;
+      expects[0].expect_data = u_mem.read_line(ld.line);
+      expects[0].other_data = expects[0].expect_data;
+      expects[0].issued = now;
+      expects[0].measured = 1'b0;
+      load_queue.push_back(ld);
+      // both are driven during the last reset cycle
+      @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      if (lbuf.ld_valid && lbuf.ld_ready) first_cycle_loads++;
+      drain();
+    end
+    finish_test("reset", errors_before, first_cycle_loads == 6,
+                "load not accepted in the first cycle after reset");
+
+    // Hot table beside a sparse gather that touches each line once per pass.
+    // The table is 1.5 KB on the large build and 384 B on the small one, and
+    // the sparse region is 64 KB and 16 KB.
+    errors_before = errors;
+    start_test();
+    hot_mode = 1'b1;
+    hot_table_lines = (BUFFER_LINES == 32) ? 24 : 6;
+    sparse_lines = (BUFFER_LINES == 32) ? 1024 : 256;
+    hot_next = 0;
+    sparse_next = 0;
+    hot_lookups = 0;
+    hot_hits = 0;
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    u_mem.ready_pct = 100;
+    u_mem.valid_pct = 100;
+    run_ops(sparse_lines * 2 * 4);
+    $display("  hot table hits from the second pass: %0d of %0d (%0d.%01d%%)", hot_hits,
+             hot_lookups, hot_hits * 100 / hot_lookups, (hot_hits * 1000 / hot_lookups) % 10);
+    finish_test("hot_table", errors_before, hot_hits * 10 >= hot_lookups * 9 && hot_lookups > 0,
+                "hot table hit rate below 90%");
+
+    // A hit in the cycle its line is invalidated pins the line, so the line
+    // is still valid when the next load looks it up and must miss.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 4;
+    u_mem.ready_pct   = 100;
+    u_mem.valid_pct   = 100;
+    for (int unsigned round = 0; round < 20; round++) begin
+      line_t line;
+      data_t value;
+      line = pool_base + line_t'(2000 + round);
+      @(negedge clk);
+      queue_load(line, 1, u_mem.read_line(line));
+      drain();
+      @(negedge clk);
+      value = u_mem.read_line(line);
+      queue_load(line, 2, value);
+      value[31:0] = ~value[31:0];
+      expects[2].other_data = value;
+      u_mem.mem[line] = value;
+      @(negedge clk);
+      inval_pending  = 1'b1;
+      inval_req_all  = 1'b0;
+      inval_req_line = line;
+      @(negedge clk);
+      queue_load(line, 3, value);
+      expects[3].expect_data = value;
+      drain();
+    end
+    finish_test("inval_race", errors_before, event_count[1] >= 20, "the first load did not hit");
+
+    // everything at once
+    errors_before = errors;
+    start_test();
+    inval_pct = 3;
+    inval_all_pct = 10;
+    backdoor_pct = 3;
+    hot_lines = BUFFER_LINES / 2;
+    pool_lines = BUFFER_LINES * 4;
+    u_mem.read_error_pct = 3;
+    u_mem.write_error_pct = 3;
+    u_mem.ready_pct = 60;
+    u_mem.valid_pct = 60;
+    run_ops(30000);
+    finish_test("random", errors_before, 1'b1, "");
+
+    // long latency and heavy backpressure
+    errors_before = errors;
+    start_test();
+    inval_pct = 2;
+    inval_all_pct = 10;
+    backdoor_pct = 2;
+    hot_lines = BUFFER_LINES / 2;
+    pool_lines = BUFFER_LINES * 4;
+    u_mem.latency_min = 20;
+    u_mem.latency_max = 200;
+    u_mem.read_error_pct = 2;
+    u_mem.write_error_pct = 2;
+    u_mem.ready_pct = 30;
+    u_mem.valid_pct = 30;
+    run_ops(10000);
+    finish_test("slow_memory", errors_before, 1'b1, "");
+
+    if (u_mem.protocol_errors != 0) begin
+      $display("ERROR: %0d AXI protocol errors seen by the memory", u_mem.protocol_errors);
+      failed++;
+    end
+    $display("unit-lbuf: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit-lbuf failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+BUILD ?= large
+SEED ?= 1
+UNIT_LBUF_DIR ?= build/$(BUILD)/unit-lbuf
+UNIT_LBUF_JOBS ?= 2
+
+UNIT_LBUF_SOURCES = \
+	rtl/pkg/$(BUILD)/kok_cfg_pkg.sv \
+	rtl/pkg/kok_pkg.sv \
+	-f rtl/common/sources.f \
+	-f rtl/if/sources.f \
+	-f rtl/lbuf/sources.f \
+	rtl/check/kok_fifo_check.sv \
+	-f rtl/lbuf/checks.f \
+	dv/unit/lbuf/kok_lbuf_axi_mem.sv \
+	dv/unit/lbuf/kok_lbuf_tb.sv
+
+# The width warnings are off because the testbench mixes int and vector
+# arithmetic freely. The design files get -Wall from make lint.
+.PHONY: unit-lbuf
+unit-lbuf:
+	mkdir -p $(UNIT_LBUF_DIR)
+	verilator --binary --timing --assert --x-initial unique --x-assign unique \
+		-j $(UNIT_LBUF_JOBS) -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+		--top-module kok_lbuf_tb --Mdir $(UNIT_LBUF_DIR) -o kok_lbuf_tb \
+		$(UNIT_LBUF_SOURCES)
+	$(UNIT_LBUF_DIR)/kok_lbuf_tb +verilator+rand+reset+2 +verilator+seed+$(SEED)

@@ -1,0 +1,215 @@
+// Port and ordering assertions of the line buffer.
+module kok_lbuf_check
+  import kok_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input logic ld_ready,
+    input logic st_valid,
+    input logic st_ready,
+    input logic ack_valid,
+    input logic inval_ready,
+
+    input logic                  axi_awvalid,
+    input logic                  axi_awready,
+    input logic [      PA_W-1:0] axi_awaddr,
+    input logic                  axi_wvalid,
+    input logic                  axi_wready,
+    input logic [AXI_DATA_W-1:0] axi_wdata,
+    input logic [AXI_STRB_W-1:0] axi_wstrb,
+    input logic                  axi_wlast,
+    input logic                  axi_bvalid,
+    input logic                  axi_bready,
+    input logic [  AXI_ID_W-1:0] axi_bid,
+    input logic                  axi_arvalid,
+    input logic                  axi_arready,
+    input logic [  AXI_ID_W-1:0] axi_arid,
+    input logic [      PA_W-1:0] axi_araddr,
+    input logic                  axi_rvalid,
+    input logic                  axi_rready,
+    input logic [  AXI_ID_W-1:0] axi_rid,
+    input logic                  axi_rlast,
+
+    input logic fill_take,
+    input logic deliver_error
+);
+
+  localparam int unsigned WRITE_SLOTS = WRITES_OUTSTANDING + 8;  // AW ahead of B
+  localparam int unsigned SLOT_W = $clog2(WRITE_SLOTS);
+
+  typedef logic [LINE_ADDR_W-1:0] line_t;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !ld_ready && !st_ready && !inval_ready
+                                          && !axi_rready && !axi_bready);
+
+  // HANDSHAKE STABILITY
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      axi_arid
+  ) && $stable(
+      axi_araddr
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      axi_awaddr
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wstrb
+  ) && $stable(
+      axi_wlast
+  ));
+
+  // The compare is constant on the small build, where every ID value is used.
+  /* verilator lint_off UNSIGNED */
+  a_arid_range :
+  assert property (@(posedge clk) disable iff (rst)
+      axi_arvalid |-> {1'b0, axi_arid} < (AXI_ID_W + 1)'(READ_IDS));
+  /* verilator lint_on UNSIGNED */
+
+  a_one_write_id :
+  assert property (@(posedge clk) disable iff (rst) axi_bvalid |-> axi_bid == '0);
+
+  // OUTSTANDING READS
+  logic [READ_IDS-1:0] read_busy;
+  line_t read_line[READ_IDS];
+  logic ar_fire;
+  logic r_fire;
+
+  assign ar_fire = axi_arvalid && axi_arready;
+  assign r_fire  = axi_rvalid && axi_rready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_busy <= '0;
+    end else begin
+      if (r_fire && axi_rlast) read_busy[axi_rid] <= 1'b0;
+      if (ar_fire) begin
+        read_busy[axi_arid] <= 1'b1;
+        read_line[axi_arid] <= axi_araddr[PA_W-1:LINE_OFFSET_W];
+      end
+    end
+  end
+
+  a_one_read_per_id :
+  assert property (@(posedge clk) disable iff (rst) ar_fire |-> !read_busy[axi_arid]);
+
+  a_r_outstanding :
+  assert property (@(posedge clk) disable iff (rst) r_fire |-> read_busy[axi_rid]);
+
+  // OUTSTANDING WRITES
+  logic [WRITE_SLOTS-1:0] write_busy;
+  line_t write_line[WRITE_SLOTS];
+  logic [SLOT_W-1:0] write_head;
+  logic [SLOT_W-1:0] write_tail;
+  logic aw_fire;
+  logic b_fire;
+  logic ar_meets_write;
+  logic aw_meets_read;
+
+  assign aw_fire = axi_awvalid && axi_awready;
+  assign b_fire  = axi_bvalid && axi_bready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_busy <= '0;
+      write_head <= '0;
+      write_tail <= '0;
+    end else begin
+      if (b_fire) begin
+        write_busy[write_head] <= 1'b0;
+        write_head <= (write_head == SLOT_W'(WRITE_SLOTS - 1)) ? '0 : write_head + 1'b1;
+      end
+      if (aw_fire) begin
+        write_busy[write_tail] <= 1'b1;
+        write_line[write_tail] <= axi_awaddr[PA_W-1:LINE_OFFSET_W];
+        write_tail <= (write_tail == SLOT_W'(WRITE_SLOTS - 1)) ? '0 : write_tail + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ar_meets_write = 1'b0;
+    aw_meets_read  = 1'b0;
+    for (int unsigned i = 0; i < WRITE_SLOTS; i++) begin
+      if (write_busy[i] && write_line[i] == axi_araddr[PA_W-1:LINE_OFFSET_W]) begin
+        ar_meets_write = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < READ_IDS; i++) begin
+      if (read_busy[i] && read_line[i] == axi_awaddr[PA_W-1:LINE_OFFSET_W]) aw_meets_read = 1'b1;
+    end
+  end
+
+  a_read_not_behind_write :
+  assert property (@(posedge clk) disable iff (rst) ar_fire |-> !ar_meets_write);
+
+  a_write_not_behind_read :
+  assert property (@(posedge clk) disable iff (rst) aw_fire |-> !aw_meets_read);
+
+  a_b_outstanding :
+  assert property (@(posedge clk) disable iff (rst) b_fire |-> write_busy[write_head]);
+
+  // ACKNOWLEDGE ORDER
+  int unsigned stores_accepted;
+  int unsigned stores_acked;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stores_accepted <= 0;
+      stores_acked    <= 0;
+    end else begin
+      stores_accepted <= stores_accepted + 32'(st_valid && st_ready);
+      stores_acked    <= stores_acked + 32'(ack_valid);
+    end
+  end
+
+  a_ack_after_store :
+  assert property (@(posedge clk) disable iff (rst) ack_valid |-> stores_acked < stores_accepted);
+
+  // FILLS
+  a_no_errored_allocation :
+  assert property (@(posedge clk) disable iff (rst) fill_take |-> !deliver_error);
+
+endmodule
+
+bind kok_lbuf kok_lbuf_check u_lbuf_check (
+    .clk          (clk),
+    .rst          (rst),
+    .ld_ready     (lbuf.ld_ready),
+    .st_valid     (lbuf.st_valid),
+    .st_ready     (lbuf.st_ready),
+    .ack_valid    (lbuf.ack_valid),
+    .inval_ready  (inval_ready),
+    .axi_awvalid  (axi_awvalid),
+    .axi_awready  (axi_awready),
+    .axi_awaddr   (axi_awaddr),
+    .axi_wvalid   (axi_wvalid),
+    .axi_wready   (axi_wready),
+    .axi_wdata    (axi_wdata),
+    .axi_wstrb    (axi_wstrb),
+    .axi_wlast    (axi_wlast),
+    .axi_bvalid   (axi_bvalid),
+    .axi_bready   (axi_bready),
+    .axi_bid      (axi_bid),
+    .axi_arvalid  (axi_arvalid),
+    .axi_arready  (axi_arready),
+    .axi_arid     (axi_arid),
+    .axi_araddr   (axi_araddr),
+    .axi_rvalid   (axi_rvalid),
+    .axi_rready   (axi_rready),
+    .axi_rid      (axi_rid),
+    .axi_rlast    (axi_rlast),
+    .fill_take    (fill_take),
+    .deliver_error(deliver_error)
+);

@@ -1,0 +1,295 @@
+// Line tags, touch state, pins, victim choice and line data of the line buffer.
+module kok_lbuf_lines
+  import kok_pkg::*;
+#(
+    localparam int unsigned IDX_W = $clog2(BUFFER_LINES)
+) (
+    input logic clk,
+    input logic rst,
+
+    // LOAD LOOKUP
+    input  logic [LINE_ADDR_W-1:0] load_line,
+    input  logic [ LINE_WORDS-1:0] load_touch,
+    output logic                   load_hit,
+    output logic [      IDX_W-1:0] load_idx,
+    output logic [ LINE_WORDS-1:0] load_touch_new,
+    output logic                   load_temporal_new,
+    input  logic                   load_take,          // hit enters the read stage
+
+    // STORE LOOKUP
+    input  logic [LINE_ADDR_W-1:0] store_line,
+    output logic                   store_hit,
+    output logic [      IDX_W-1:0] store_idx,
+    input  logic                   store_take,  // hit enters the update stage
+
+    // PIN RELEASE
+    input logic             read_done,
+    input logic [IDX_W-1:0] read_idx,
+    input logic             update_done,
+    input logic [IDX_W-1:0] update_idx,
+
+    // FILL
+    input  logic [LINE_ADDR_W-1:0] fill_line,
+    input  logic [ LINE_WORDS-1:0] fill_touch,
+    input  logic                   fill_temporal,
+    output logic                   fill_present,   // line already held
+    output logic                   victim_ok,
+    output logic                   victim_none,    // every line pinned or being dropped
+    output logic [      IDX_W-1:0] victim_idx,
+    input  logic                   fill_take,
+    output logic                   evict_valid,
+    output logic [LINE_ADDR_W-1:0] evict_line,
+    output logic [ LINE_WORDS-1:0] evict_touch,
+    output logic                   evict_temporal,
+
+    // INVALIDATE AND DROP
+    input  logic                   inval_valid,
+    input  logic                   inval_all,
+    input  logic [LINE_ADDR_W-1:0] inval_line,
+    input  logic                   drop_block,
+    output logic                   drop_valid,
+    output logic [LINE_ADDR_W-1:0] drop_line,
+    output logic [ LINE_WORDS-1:0] drop_touch,
+    output logic                   drop_temporal,
+
+    // DATA
+    input  logic                  rd_en,
+    input  logic [     IDX_W-1:0] rd_idx,
+    output logic [ LINE_BITS-1:0] rd_data,
+    input  logic                  wr_en,
+    input  logic [     IDX_W-1:0] wr_idx,
+    input  logic [ LINE_BITS-1:0] wr_data,
+    input  logic [LINE_BYTES-1:0] wr_strb
+);
+
+  localparam int unsigned PIN_W = 2;  // one read and one store update at most
+  localparam int unsigned PICKS = 4;
+
+  typedef logic [BUFFER_LINES-1:0] mask_t;
+
+  // LINE STATE
+  logic [BUFFER_LINES-1:0] valid;
+  logic [BUFFER_LINES-1:0] doomed;  // invalidated, dropped once unpinned
+  logic [BUFFER_LINES-1:0] temporal;
+  logic [LINE_ADDR_W-1:0] tag[BUFFER_LINES];
+  logic [LINE_WORDS-1:0] touch[BUFFER_LINES];
+  logic [PIN_W-1:0] pin[BUFFER_LINES];
+  mask_t unpinned;
+
+  // victim picks from the previous cycle
+  mask_t first_q;
+  mask_t second_q;
+  logic last_fill_q;
+  logic [IDX_W-1:0] last_fill_idx_q;
+
+  function automatic logic [IDX_W-1:0] encode(mask_t onehot);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      if (onehot[i]) idx = idx | IDX_W'(i);
+    end
+    return idx;
+  endfunction
+
+  // Each bit checks every lower bit through its own OR tree. A borrow
+  // chain (mask & -mask) would put a ripple through the whole mask.
+  function automatic mask_t lowest(mask_t mask);
+    mask_t first;
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      first[i] = mask[i] && ((mask & ((mask_t'(1) << i) - 1'b1)) == '0);
+    end
+    return first;
+  endfunction
+
+  function automatic mask_t decode(logic [IDX_W-1:0] idx);
+    return mask_t'(1) << idx;
+  endfunction
+
+  // LOOKUPS
+  mask_t load_match;
+  mask_t store_match;
+  mask_t fill_match;
+  mask_t inval_match;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      unpinned[i]    = (pin[i] == '0);
+      load_match[i]  = valid[i] && !doomed[i] && (tag[i] == load_line);
+      store_match[i] = valid[i] && !doomed[i] && (tag[i] == store_line);
+      fill_match[i]  = valid[i] && (tag[i] == fill_line);
+      inval_match[i] = valid[i] && (inval_all || (tag[i] == inval_line));
+    end
+  end
+
+  assign load_hit = |load_match;
+  assign load_idx = encode(load_match);
+  assign load_touch_new = touch[load_idx] | load_touch;
+  assign load_temporal_new = temporal[load_idx] || ((touch[load_idx] & load_touch) != '0);
+  assign store_hit = |store_match;
+  assign store_idx = encode(store_match);
+  assign fill_present = |fill_match;
+
+  // VICTIM PRESELECTION
+  // Picks come from registered state only. The fill checks them against the
+  // lines that the lookups hit in its own cycle instead of waiting for pins.
+  mask_t candidate;
+  mask_t free_first;
+  mask_t free_second;
+  logic [PICKS-1:0][BUFFER_LINES-1:0] pick_mask;
+  logic [PICKS-1:0][BUFFER_LINES-1:0] pick_onehot;
+  mask_t first_next;
+  mask_t second_next;
+
+  assign candidate = ~doomed & unpinned;
+  assign free_first = candidate & ~valid;
+  assign free_second = free_first & ~first_q;
+  assign pick_mask[0] = candidate & valid & ~temporal;
+  assign pick_mask[1] = candidate & valid;
+  assign pick_mask[2] = pick_mask[0] & ~first_q;
+  assign pick_mask[3] = pick_mask[1] & ~first_q;
+
+  always_comb begin
+    if (free_first != '0) first_next = lowest(free_first);
+    else if (pick_mask[0] != '0) first_next = pick_onehot[0];
+    else first_next = pick_onehot[1];
+
+    if (free_second != '0) second_next = lowest(free_second);
+    else if (pick_mask[2] != '0) second_next = pick_onehot[2];
+    else second_next = pick_onehot[3];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      first_q  <= '0;
+      second_q <= '0;
+    end else begin
+      first_q  <= first_next;
+      second_q <= second_next;
+    end
+  end
+
+  // VICTIM CHECK
+  mask_t busy;
+  logic  first_ok;
+  logic  second_ok;
+
+  always_comb begin
+    busy = '0;
+    if (load_hit) busy = busy | load_match;
+    if (store_hit) busy = busy | store_match;
+    if (read_done) busy = busy | decode(read_idx);
+    if (last_fill_q) busy = busy | decode(last_fill_idx_q);
+  end
+
+  assign first_ok = (first_q != '0) && ((first_q & busy) == '0);
+  assign second_ok = (second_q != '0) && (second_q != first_q) && ((second_q & busy) == '0);
+  assign victim_ok = first_ok || second_ok;
+  assign victim_none = (first_q == '0);
+  assign victim_idx = first_ok ? encode(first_q) : encode(second_q);
+
+  assign evict_valid = fill_take && valid[victim_idx];
+  assign evict_line = tag[victim_idx];
+  assign evict_touch = touch[victim_idx];
+  assign evict_temporal = temporal[victim_idx];
+
+  // DROP
+  mask_t drop_ready;
+  logic [IDX_W-1:0] drop_idx;
+
+  assign drop_ready = lowest(valid & doomed & unpinned);
+  assign drop_idx = encode(drop_ready);
+  assign drop_valid = (drop_ready != '0) && !drop_block;
+  assign drop_line = tag[drop_idx];
+  assign drop_touch = touch[drop_idx];
+  assign drop_temporal = temporal[drop_idx];
+
+  // STATE UPDATE
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid       <= '0;
+      doomed      <= '0;
+      temporal    <= '0;
+      last_fill_q <= 1'b0;
+      for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+        pin[i]   <= '0;
+        touch[i] <= '0;
+      end
+    end else begin
+      last_fill_q <= fill_take;
+
+      for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+        pin[i] <= pin[i]
+            + PIN_W'(load_take && load_idx == IDX_W'(i))
+            + PIN_W'(store_take && store_idx == IDX_W'(i))
+            - PIN_W'(read_done && read_idx == IDX_W'(i))
+            - PIN_W'(update_done && update_idx == IDX_W'(i));
+      end
+
+      if (load_take) begin
+        touch[load_idx]    <= load_touch_new;
+        temporal[load_idx] <= load_temporal_new;
+      end
+
+      if (inval_valid) doomed <= doomed | inval_match;
+
+      if (drop_valid) begin
+        valid[drop_idx]  <= 1'b0;
+        doomed[drop_idx] <= 1'b0;
+      end
+
+      if (fill_take) begin
+        valid[victim_idx]    <= 1'b1;
+        doomed[victim_idx]   <= 1'b0;
+        touch[victim_idx]    <= fill_touch;
+        temporal[victim_idx] <= fill_temporal;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_take) begin
+      tag[victim_idx] <= fill_line;
+      last_fill_idx_q <= victim_idx;
+    end
+  end
+
+  // RECENCY
+  kok_lbuf_lru #(
+      .ENTRIES(BUFFER_LINES),
+      .PICKS  (PICKS)
+  ) u_lru (
+      .clk         (clk),
+      .rst         (rst),
+      .touch0_valid(load_take),
+      .touch0_idx  (load_idx),
+      .touch1_valid(fill_take),
+      .touch1_idx  (victim_idx),
+      .pick_mask   (pick_mask),
+      .pick_onehot (pick_onehot)
+  );
+
+  // LINE DATA
+  // The second read port stays idle. This wrapper is the one with byte write
+  // enables, which store updates need.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINE_BITS-1:0] spare_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kok_ram_2r1w #(
+      .WIDTH(LINE_BITS),
+      .DEPTH(BUFFER_LINES)
+  ) u_data (
+      .clk     (clk),
+      .rd0_en  (rd_en),
+      .rd0_addr(rd_idx),
+      .rd0_data(rd_data),
+      .rd1_en  (1'b0),
+      .rd1_addr('0),
+      .rd1_data(spare_rd_data),
+      .wr_en   (wr_en),
+      .wr_addr (wr_idx),
+      .wr_data (wr_data),
+      .wr_strb (wr_strb)
+  );
+
+endmodule

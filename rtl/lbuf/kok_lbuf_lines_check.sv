@@ -1,0 +1,61 @@
+// Line state invariants of the line buffer.
+module kok_lbuf_lines_check
+  import kok_pkg::*;
+#(
+    localparam int unsigned IDX_W = $clog2(BUFFER_LINES)
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic [BUFFER_LINES-1:0] valid,
+    input logic [ LINE_ADDR_W-1:0] tag        [BUFFER_LINES],
+    input logic [             1:0] pin        [BUFFER_LINES],
+    input logic                    read_done,
+    input logic [       IDX_W-1:0] read_idx,
+    input logic                    update_done,
+    input logic [       IDX_W-1:0] update_idx,
+    input logic                    fill_take,
+    input logic [       IDX_W-1:0] victim_idx
+);
+
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      for (int unsigned j = i + 1; j < BUFFER_LINES; j++) begin
+        if (valid[i] && valid[j] && tag[i] == tag[j]) duplicate = 1'b1;
+      end
+    end
+  end
+
+  a_line_held_once :
+  assert property (@(posedge clk) disable iff (rst) !duplicate);
+
+  a_read_pinned :
+  assert property (@(posedge clk) disable iff (rst) read_done |-> pin[read_idx] != '0);
+
+  a_update_pinned :
+  assert property (@(posedge clk) disable iff (rst) update_done |-> pin[update_idx] != '0);
+
+  a_victim_unpinned :
+  assert property (@(posedge clk) disable iff (rst) fill_take |-> pin[victim_idx] == '0);
+
+  a_pin_no_underflow :
+  assert property (@(posedge clk) disable iff (rst)
+      read_done && update_done && read_idx == update_idx |-> pin[read_idx] == 2'd2);
+
+endmodule
+
+bind kok_lbuf_lines kok_lbuf_lines_check u_lines_check (
+    .clk        (clk),
+    .rst        (rst),
+    .valid      (valid),
+    .tag        (tag),
+    .pin        (pin),
+    .read_done  (read_done),
+    .read_idx   (read_idx),
+    .update_done(update_done),
+    .update_idx (update_idx),
+    .fill_take  (fill_take),
+    .victim_idx (victim_idx)
+);

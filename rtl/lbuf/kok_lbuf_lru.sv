@@ -1,0 +1,62 @@
+// Age matrix with least recently used picks over several candidate masks.
+module kok_lbuf_lru #(
+    parameter  int unsigned ENTRIES = 32,
+    parameter  int unsigned PICKS   = 1,
+    localparam int unsigned IDX_W   = $clog2(ENTRIES)
+) (
+    input  logic                          clk,
+    input  logic                          rst,
+    input  logic                          touch0_valid,  // older of the two uses
+    input  logic [IDX_W-1:0]              touch0_idx,
+    input  logic                          touch1_valid,  // becomes most recent
+    input  logic [IDX_W-1:0]              touch1_idx,
+    input  logic [PICKS-1:0][ENTRIES-1:0] pick_mask,
+    output logic [PICKS-1:0][ENTRIES-1:0] pick_onehot
+);
+
+  // older[i][j] is set when entry i was used before entry j
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_next;
+
+  // UPDATE
+  always_comb begin
+    older_next = older;
+    if (touch0_valid) begin
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        older_next[touch0_idx][j] = 1'b0;
+        older_next[j][touch0_idx] = 1'b1;
+      end
+    end
+    if (touch1_valid) begin
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        older_next[touch1_idx][j] = 1'b0;
+        older_next[j][touch1_idx] = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < ENTRIES; i++) older_next[i][i] = 1'b0;
+  end
+
+  // Reset gives a total order so that every pick has exactly one winner.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        for (int unsigned j = 0; j < ENTRIES; j++) older[i][j] <= (i < j);
+      end
+    end else begin
+      older <= older_next;
+    end
+  end
+
+  // PICKS
+  always_comb begin
+    for (int unsigned p = 0; p < PICKS; p++) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        pick_onehot[p][i] = pick_mask[p][i];
+        for (int unsigned j = 0; j < ENTRIES; j++) begin
+          if (j != i && pick_mask[p][j] && !older[i][j]) pick_onehot[p][i] = 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+// Allocation and completion assertions of the miss status registers.
+module kok_lbuf_mshr_check
+  import kok_pkg::*;
+(
+    input logic                clk,
+    input logic                rst,
+    input logic [READ_IDS-1:0] valid,
+    input logic [READ_IDS-1:0] open,
+    input logic                alloc_valid,
+    input logic                free_valid,
+    input logic                request_ready,
+    input logic                join_valid,
+    input logic                join_hit,
+    input logic                r_q,
+    input logic                r_last,
+    input logic                done_push_ready,
+    input logic                done_pop,
+    input logic                done_valid
+);
+
+  a_alloc_has_room :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> free_valid && request_ready);
+
+  a_join_has_entry :
+  assert property (@(posedge clk) disable iff (rst) join_valid |-> join_hit && !alloc_valid);
+
+  a_done_never_full :
+  assert property (@(posedge clk) disable iff (rst) r_q && r_last |-> done_push_ready);
+
+  a_pop_has_entry :
+  assert property (@(posedge clk) disable iff (rst) done_pop |-> done_valid);
+
+  a_open_only_valid :
+  assert property (@(posedge clk) disable iff (rst) (open & ~valid) == '0);
+
+endmodule
+
+bind kok_lbuf_mshr kok_lbuf_mshr_check u_mshr_check (
+    .clk            (clk),
+    .rst            (rst),
+    .valid          (valid),
+    .open           (open),
+    .alloc_valid    (alloc_valid),
+    .free_valid     (free_valid),
+    .request_ready  (request_ready),
+    .join_valid     (join_valid),
+    .join_hit       (join_hit),
+    .r_q            (r_q),
+    .r_last         (r_last),
+    .done_push_ready(done_push_ready),
+    .done_pop       (done_pop),
+    .done_valid     (done_valid)
+);
