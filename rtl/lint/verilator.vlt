@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "rtl/pkg/*"
 // Helper functions take a whole micro-op or register struct and read only
 // the fields they need.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of function variable are not used: *"
+
+// The load-store unit only counts write acknowledgements. A write error is
+// handled inside the line buffer and reported on the status port.
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/kok_lbuf_if.sv" -match "Signal is not used: 'ack_error'"

@@ -1,0 +1,1 @@
+rtl/vlsu/kok_vlsu_check.sv

@@ -1,0 +1,132 @@
+=============================
+Kokanee-VPU microarchitecture
+=============================
+
+We split every vector instruction into micro-ops, one per destination register, rename them onto a pool of physical registers, execute them out of order on lockstep lanes and an in-order memory pipeline, and commit them in order. There is one clock, with a 450 MHz target on ASAP7, and one synchronous reset. The interface specification gives what is visible at the ports. This note describes how the block is built.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top module
+     - Job
+   * - Decode and sequencer
+     - ``kok_sequencer``
+     - Legality, EMUL and field count, one micro-op per cycle with its own vtype snapshot
+   * - Rename
+     - ``kok_rename``
+     - Map table, free list, one checkpoint per memory instruction, deferred release
+   * - Reorder buffer and traps
+     - ``kok_rob``
+     - In-order commit of up to two micro-ops per cycle, responses, trap sequencing
+   * - Issue
+     - ``kok_issue``
+     - Arithmetic, multiply, cross-lane and memory queues, readiness, bank slot schedule
+   * - Lane (one per lane)
+     - ``kok_lane``
+     - Register file slice in four 2R1W banks, ALU pipe and fixed-point pipe
+   * - Cross-lane unit
+     - ``kok_xlu``
+     - Mask fragment broadcast, scalar results
+   * - Load-store unit
+     - ``kok_vlsu``
+     - Address generation, micro-TLB, load and store queues, disambiguation, data alignment
+   * - Line buffer and AXI
+     - ``kok_lbuf``
+     - Lines with touch bitmaps, detection table, MSHRs, AXI4 master, ordering rules
+
+The top ``kok_vpu`` only instantiates and connects. Units talk through SystemVerilog interfaces with modports (``rtl/if``), and the shared types live in ``kok_pkg``. Each build picks its own ``kok_cfg_pkg`` through its file list. Assertions sit in checker modules bound to each unit and are listed in ``rtl/checks.f``, which synthesis never reads.
+
+Register layout
+===============
+
+The register file is byte-natural. Lane *l* holds bytes 16 *l* to 16 *l* + 15 of every register, so both builds keep 128 bits of each register per lane and memory bytes map straight onto register bytes. Beat *b* of a register is 64 bits in each lane, and a register is two beats on both builds, so micro-op timing does not depend on the build. Beat *b* of physical register *p* sits in bank 2 (*p* mod 2) + *b* of every lane.
+
+Micro-op life
+=============
+
+- The sequencer decodes an instruction, checks it against the implemented list and the RVV legality rules, and emits one micro-op per cycle. Every micro-op carries SEW, LMUL, vl, vstart, vxrm, its element base and its scalar operands, so a vtype change never waits for older work.
+- Rename maps the micro-op's sources from the map as it stood before the instruction, allocates its destination, and sends it to the reorder buffer and the issue unit in the same cycle.
+- Arithmetic micro-ops are committable as soon as they are renamed, because illegal instructions are caught in decode. Memory micro-ops become committable once their elements have translated. Scalar-result micro-ops wait until they have executed.
+- A released register returns to the free list only when neither the issue unit nor the load-store unit reports it busy, which covers pending reads, pending writes and store pins.
+- Faults are handled per instruction. Every micro-op of the faulting instruction finishes up to the fault and commits, then younger work is squashed and the map is restored from the instruction's checkpoint.
+
+Interfaces between units
+========================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From
+     - To
+     - Carries
+   * - ``kok_uop_if``
+     - sequencer
+     - rename
+     - Decoded micro-ops
+   * - ``kok_rob_alloc_if``
+     - rename
+     - reorder buffer
+     - Renamed micro-ops and the allocated entry
+   * - ``kok_issue_in_if``
+     - rename
+     - issue
+     - Renamed micro-ops, with per-queue ready
+   * - ``kok_commit_if``
+     - reorder buffer
+     - rename
+     - Released registers, checkpoint frees and map restore
+   * - ``kok_ctrl_if``
+     - reorder buffer and others
+     - every unit
+     - Squash, trap hold, committed indices, zeroing done, idle flags
+   * - ``kok_preg_if``
+     - issue, load-store unit
+     - rename, reorder buffer
+     - Busy physical registers
+   * - ``kok_done_if``
+     - issue, cross-lane unit
+     - reorder buffer
+     - Execution completions with vxsat or a scalar
+   * - ``kok_mem_done_if``
+     - load-store unit
+     - reorder buffer
+     - Translated micro-op ranges and faults
+   * - ``kok_mem_uop_if``
+     - issue
+     - load-store unit
+     - Memory micro-ops in program order, with the written registers
+   * - ``kok_vrf_if``
+     - load-store unit
+     - issue and lanes
+     - Register reads at a fixed latency of two cycles, byte-enabled writes, register done
+   * - ``kok_lbuf_if``
+     - load-store unit
+     - line buffer
+     - Load line requests and data, store line writes and acknowledgements
+   * - ``kok_lane_if``
+     - issue
+     - lanes, cross-lane unit
+     - Pipe commands and bank slots
+
+A receiver's ready never depends on the valid of the same interface. ``kok_vrf_if`` and ``kok_lbuf_if`` responses carry no ready, because the requester reserves room before it asks.
+
+.. include:: uarch/sequencer.rst
+
+.. include:: uarch/rename.rst
+
+.. include:: uarch/rob.rst
+
+.. include:: uarch/issue.rst
+
+.. include:: uarch/lane.rst
+
+.. include:: uarch/xlu.rst
+
+.. include:: uarch/vlsu.rst
+
+.. include:: uarch/lbuf.rst

@@ -1,0 +1,1377 @@
+// Unit testbench of the load-store unit against an element-wise reference.
+module kok_vlsu_tb;
+
+  import kok_pkg::*;
+
+  localparam int unsigned REGB = VLENB;
+  localparam longint unsigned PAGE = 4096;
+  localparam longint unsigned BIG_PAGE = 2 * 1024 * 1024;
+  localparam longint unsigned SMALL_BASE = 64'h0000_0000_1000_0000;  // 4K pages
+  localparam longint unsigned BIG_BASE = 64'h0000_0000_4000_0000;  // 2M pages
+  localparam int unsigned SMALL_PAGES = 16;
+  localparam int unsigned BIG_PAGES = 2;
+  localparam int unsigned WATCHDOG = 20000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = !clk;
+
+  // DEVICE UNDER TEST
+  kok_mem_uop_if mem_uop ();
+  kok_vrf_if vrf ();
+  kok_lbuf_if lbuf ();
+  kok_mem_done_if mem_done ();
+  kok_preg_if preg ();
+  kok_ctrl_if ctrl ();
+
+  logic                     mmu_req_valid;
+  logic                     mmu_req_ready;
+  logic         [VPN_W-1:0] mmu_req_vpn;
+  logic                     mmu_req_store;
+  logic                     mmu_resp_valid;
+  logic         [PPN_W-1:0] mmu_resp_ppn;
+  logic         [      1:0] mmu_resp_size;
+  logic                     mmu_resp_readable;
+  logic                     mmu_resp_writable;
+  logic         [      1:0] mmu_resp_fault;
+  logic                     mmu_flush_valid;
+  logic                     mmu_flush_ready;
+  logic                     status_stores_pending;
+  logic                     status_loads_pending;
+  vlsu_events_t             events;
+
+  kok_vlsu dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .mem_uop              (mem_uop),
+      .vrf                  (vrf),
+      .lbuf                 (lbuf),
+      .mem_done             (mem_done),
+      .preg                 (preg),
+      .ctrl                 (ctrl),
+      .mmu_req_valid        (mmu_req_valid),
+      .mmu_req_ready        (mmu_req_ready),
+      .mmu_req_vpn          (mmu_req_vpn),
+      .mmu_req_store        (mmu_req_store),
+      .mmu_resp_valid       (mmu_resp_valid),
+      .mmu_resp_ppn         (mmu_resp_ppn),
+      .mmu_resp_size        (mmu_resp_size),
+      .mmu_resp_readable    (mmu_resp_readable),
+      .mmu_resp_writable    (mmu_resp_writable),
+      .mmu_resp_fault       (mmu_resp_fault),
+      .mmu_flush_valid      (mmu_flush_valid),
+      .mmu_flush_ready      (mmu_flush_ready),
+      .status_stores_pending(status_stores_pending),
+      .status_loads_pending (status_loads_pending),
+      .events               (events)
+  );
+
+  // RESULTS
+  longint unsigned cycle;
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  string test_name;
+
+  function automatic void fail(string message);
+    if (errors < 20) $display("ERROR [%s] cycle %0d: %s", test_name, cycle, message);
+    errors++;
+  endfunction
+
+  // STIMULUS KNOBS
+  int ready_percent;  // line buffer and register file ready
+  int st_block_cycles;  // store writes refused until this cycle
+  int ld_block_cycles;  // load requests refused until this cycle
+  int max_latency;
+  int error_percent;
+  int flush_percent;
+
+  // PAGE TABLES
+  typedef struct {
+    longint unsigned ppn;
+    bit readable;
+    bit writable;
+    bit dirty;
+    bit access_fault;
+  } pte_t;
+
+  pte_t small_pages[longint unsigned];  // by VPN
+  pte_t big_pages  [longint unsigned];  // by VPN >> 9
+  bit   bad_lines  [longint unsigned];  // physical lines that return a read error
+
+  function automatic bit canonical(longint unsigned va);
+    return (va[63:38] == '0) || (va[63:38] == '1);
+  endfunction
+
+  // 0 translated, otherwise the exception cause
+  function automatic int translate(longint unsigned va, bit store, output longint unsigned pa);
+    longint unsigned vpn;
+    pte_t pte;
+    pa = 0;
+    if (!canonical(va)) return store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+    vpn = va[38:12];
+    if (small_pages.exists(vpn)) begin
+      pte = small_pages[vpn];
+      pa  = (pte.ppn << 12) | (va & 64'hfff);
+    end else if (big_pages.exists(vpn >> 9)) begin
+      pte = big_pages[vpn>>9];
+      pa  = (pte.ppn << 12) | (va & 64'h1f_ffff);
+    end else begin
+      return store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+    end
+    if (pte.access_fault) return store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+    if (store ? !pte.writable : !pte.readable)
+      return store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+    return 0;
+  endfunction
+
+  // MEMORY
+  byte unsigned memory[longint unsigned];  // behind the line buffer
+  byte unsigned ref_memory[longint unsigned];  // reference
+
+  function automatic byte unsigned initial_byte(longint unsigned pa);
+    longint unsigned h;
+    h = pa * 64'h9e37_79b9_7f4a_7c15;
+    return h[47:40] ^ h[15:8];
+  endfunction
+
+  function automatic byte unsigned read_memory(longint unsigned pa);
+    return memory.exists(pa) ? memory[pa] : initial_byte(pa);
+  endfunction
+
+  function automatic byte unsigned read_ref(longint unsigned pa);
+    return ref_memory.exists(pa) ? ref_memory[pa] : initial_byte(pa);
+  endfunction
+
+  // PROGRAM
+  class insn_c;
+    int id;
+    bit store;
+    bit fof;
+    int eew_log;
+    int uops;
+    int vl;
+    int vstart;
+    bit masked;
+    longint unsigned base;
+    byte unsigned v0[REGB];
+    // expected outcome
+    bit stopped;
+    bit trim;
+    int stop_element;
+    int cause;
+    longint unsigned tval;
+    // progress
+    int issued;
+    int committed;
+    int mask_reg;
+  endclass
+
+  class uop_c;
+    insn_c insn;
+    int k;
+    int rob;
+    int pdst;
+    int pold;
+    int pdata;
+    byte unsigned old_data[REGB];
+    byte unsigned src_data[REGB];
+    byte unsigned expect_data[REGB];
+    bit reported;
+    bit committed;
+    bit done;
+    bit checked;
+  endclass
+
+  insn_c insns[$];
+  uop_c rob_list[$];
+  int next_insn;
+  int next_uop;
+  int rob_next;
+  longint unsigned last_progress;
+
+  function automatic int elements_per_reg(insn_c insn);
+    return REGB >> insn.eew_log;
+  endfunction
+
+  function automatic bit element_active(insn_c insn, int e);
+    if (e < insn.vstart || e >= insn.vl) return 0;
+    if (insn.masked && !insn.v0[e/8][e%8]) return 0;
+    return 1;
+  endfunction
+
+  // first fault in element order, from the page tables alone
+  function automatic void predict(insn_c insn);
+    int bytes;
+    longint unsigned pa;
+    int cause;
+    insn.stopped = 0;
+    insn.trim = 0;
+    bytes = 1 << insn.eew_log;
+    for (int e = 0; e < insn.vl && !insn.stopped; e++) begin
+      if (!element_active(insn, e)) continue;
+      for (int b = 0; b < bytes; b++) begin
+        longint unsigned va;
+        va = insn.base + longint'(e * bytes + b);
+        cause = translate(va, insn.store, pa);
+        if (cause != 0) begin
+          insn.stopped = 1;
+          insn.stop_element = e;
+          insn.cause = cause;
+          insn.tval = va;
+          insn.trim = insn.fof && !insn.store && e != 0;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // REGISTER FILE MODEL
+  byte unsigned vrf_bytes[PHYS_REGS][REGB];
+  bit reg_free[PHYS_REGS];
+  bit reg_pending_free[PHYS_REGS];
+  bit reg_written[PHYS_REGS];
+  int reg_written_at[PHYS_REGS];
+  int reg_writer[PHYS_REGS];  // index of the load micro-op that may write it, or -1
+  uop_c reg_owner[PHYS_REGS];
+
+  function automatic int free_count();
+    int n = 0;
+    for (int p = 0; p < PHYS_REGS; p++) if (reg_free[p]) n++;
+    return n;
+  endfunction
+
+  function automatic int take_reg();
+    int choices[$];
+    for (int p = 0; p < PHYS_REGS; p++) if (reg_free[p]) choices.push_back(p);
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size()-1)];
+  endfunction
+
+  function automatic void fill_reg(int p, int delay);
+    reg_free[p] = 0;
+    reg_written[p] = 0;
+    reg_written_at[p] = int'(cycle) + delay;
+    reg_owner[p] = null;
+    for (int j = 0; j < REGB; j++) vrf_bytes[p][j] = 8'($urandom);
+  endfunction
+
+  function automatic void release_reg(int p);
+    if (p >= 0) reg_pending_free[p] = 1;
+  endfunction
+
+  // DRIVEN SIGNALS
+  logic                   n_uop_valid;
+  ruop_t                  n_uop;
+  logic                   n_rd_ready;
+  logic                   n_wr_ready;
+  logic  [           1:0] rd_pipe_valid;
+  logic  [      DLEN-1:0] rd_pipe_data     [2];
+  logic                   n_ld_ready;
+  logic                   n_st_ready;
+  logic                   n_rsp_valid;
+  logic  [LOAD_TAG_W-1:0] n_rsp_tag;
+  logic  [ LINE_BITS-1:0] n_rsp_data;
+  logic                   n_rsp_error;
+  logic                   n_ack_valid;
+  logic                   n_squash;
+  logic  [           1:0] n_commit_mem;
+  logic                   n_mmu_req_ready;
+  logic                   n_mmu_resp_valid;
+  logic  [     PPN_W-1:0] n_mmu_ppn;
+  logic  [           1:0] n_mmu_size;
+  logic                   n_mmu_readable;
+  logic                   n_mmu_writable;
+  logic  [           1:0] n_mmu_fault;
+  logic                   n_flush_valid;
+
+  // LINE BUFFER MODEL STATE
+  typedef struct {
+    int tag;
+    longint unsigned due;
+    logic [LINE_BITS-1:0] data;
+    bit error;
+  } read_t;
+
+  read_t reads[$];
+  bit tag_busy[LOAD_TAGS];
+  longint unsigned ack_due[$];
+
+  typedef struct {
+    longint unsigned line;
+    logic [LINE_BYTES-1:0] strb;
+    byte unsigned data[LINE_BYTES];
+  } write_t;
+
+  write_t expected_writes[$];
+
+  // MMU MODEL STATE
+  bit mmu_outstanding;
+  longint unsigned mmu_due;
+  logic [VPN_W-1:0] mmu_vpn;
+  bit mmu_store;
+  int tlb_misses;
+
+  // CONTROL STATE
+  bit squash_pending;
+  longint unsigned squash_cycle;
+  insn_c trap_insn;
+  bit hold_dispatch;  // fault-only-first or trap in progress
+  insn_c hold_insn;
+  bit uop_presented;
+  uop_c presented;
+
+  // SCENARIO COUNTERS
+  // Directed tests require their scenario to have happened, read from
+  // inside the unit, so a test cannot pass without exercising it.
+  int load_waits;
+  int store_holds;
+  int overflows;
+  int tag_ring_full;
+  int squashes;
+  int trims;
+  int traps;
+
+  // write-back record per destination, printed when a load mismatches
+  longint unsigned wb_tag_line[PHYS_REGS][4];
+  int wb_lines[PHYS_REGS];
+  int wb_offset[PHYS_REGS];
+  longint unsigned tag_line_sent[LOAD_TAGS];
+
+  function automatic void record_writeback();
+    if (dut.u_ldq.w_finish) begin
+      int idx, p;
+      idx = dut.u_ldq.w_idx;
+      p = dut.u_ldq.pdst[idx];
+      wb_lines[p] = dut.u_ldq.lines[idx];
+      wb_offset[p] = dut.u_ldq.offset[idx];
+      for (int k = 0; k < 3; k++) begin
+        int t;
+        t = (dut.u_ldq.first_tag[idx] + k) % LOAD_TAGS;
+        wb_tag_line[p][k] = tag_line_sent[t] | (longint'(t) << 56) | (longint'(dut.u_ldq.slot_line[t]) << 52);
+      end
+    end
+  endfunction
+
+  function automatic void count_scenarios();
+    record_writeback();
+    if (dut.u_ldreq.requested[dut.u_ldreq.send_tag] && dut.u_ldreq.wait_valid[dut.u_ldreq.send_tag]
+        && dut.u_ldreq.store_outstanding && dut.u_ldreq.send_ptr != dut.u_ldreq.tail) begin
+      load_waits++;
+    end
+    if (dut.u_stq.s_valid && dut.u_stq.s_entry_valid && !dut.u_stq.s_order_ok
+        && dut.u_stq.s_line_strb != '0) begin
+      store_holds++;
+    end
+    if (dut.u_stq.push && !dut.u_stq.push_match && !dut.u_stq.push_free) overflows++;
+    if (dut.u_ldreq.tags_free == 0) tag_ring_full++;
+  endfunction
+
+  // STEP: sample at the falling edge, decide the next drive
+  task automatic step();
+    bit rd_fire, wr_fire, ld_fire, st_fire, uop_fire, req_fire;
+    cycle++;
+    count_scenarios();
+
+    uop_fire = mem_uop.valid && mem_uop.ready;
+    rd_fire = vrf.rd_valid && vrf.rd_ready;
+    wr_fire = vrf.wr_valid && vrf.wr_ready;
+    ld_fire = lbuf.ld_valid && lbuf.ld_ready;
+    st_fire = lbuf.st_valid && lbuf.st_ready;
+    req_fire = mmu_req_valid && mmu_req_ready;
+
+    // register file
+    rd_pipe_valid[1] = rd_pipe_valid[0];
+    rd_pipe_data[1] = rd_pipe_data[0];
+    rd_pipe_valid[0] = rd_fire;
+    if (rd_fire) begin
+      int p;
+      p = vrf.rd_preg;
+      if (reg_free[p]) fail($sformatf("read of free register %0d", p));
+      if (!mem_uop.written[p]) fail($sformatf("read of unwritten register %0d", p));
+      for (int l = 0; l < LANES; l++) begin
+        for (int i = 0; i < 8; i++) begin
+          rd_pipe_data[0][64*l+8*i+:8] = vrf_bytes[p][16*l+8*vrf.rd_beat+i];
+        end
+      end
+    end
+    if (wr_fire) begin
+      int p;
+      p = vrf.wr_preg;
+      if (reg_writer[p] < 0) fail($sformatf("write to register %0d that no load owns", p));
+      for (int l = 0; l < LANES; l++) begin
+        for (int i = 0; i < 8; i++) begin
+          if (vrf.wr_strb[8*l+i]) vrf_bytes[p][16*l+8*vrf.wr_beat+i] = vrf.wr_data[64*l+8*i+:8];
+        end
+      end
+    end
+    if (vrf.done_valid) handle_done(vrf.done_preg);
+
+    // line buffer reads
+    if (ld_fire) begin
+      read_t r;
+      longint unsigned line;
+      line = lbuf.ld_line;
+      if (tag_busy[lbuf.ld_tag])
+        fail($sformatf("load tag %0d reused before its response", lbuf.ld_tag));
+      if (lbuf.ld_indexed) fail("unit-stride request marked indexed");
+      tag_busy[lbuf.ld_tag] = 1;
+      tag_line_sent[lbuf.ld_tag] = line;
+      r.tag = lbuf.ld_tag;
+      r.due = cycle + longint'($urandom_range(max_latency, 1));
+      r.error = bad_lines.exists(line);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        r.data[8*b+:8] = r.error ? 8'($urandom) : read_memory(line * LINE_BYTES + longint'(b));
+      end
+      reads.push_back(r);
+    end
+    n_rsp_valid = 1'b0;
+    begin
+      int ready_reads[$];
+      foreach (reads[i]) if (reads[i].due <= cycle) ready_reads.push_back(i);
+      if (ready_reads.size() > 0) begin
+        int pick;
+        pick = ready_reads[$urandom_range(ready_reads.size()-1)];
+        n_rsp_valid = 1'b1;
+        n_rsp_tag = LOAD_TAG_W'(reads[pick].tag);
+        n_rsp_data = reads[pick].data;
+        n_rsp_error = reads[pick].error;
+        tag_busy[reads[pick].tag] = 0;
+        reads.delete(pick);
+      end
+    end
+
+    // line buffer writes
+    if (st_fire) begin
+      write_t w;
+      longint unsigned line;
+      line = lbuf.st_line;
+      if (expected_writes.size() == 0) begin
+        fail($sformatf("store write to line %0h not expected", line));
+      end else begin
+        w = expected_writes.pop_front();
+        if (w.line != line || w.strb != lbuf.st_strb) begin
+          fail($sformatf(
+               "store write line %0h strobes %0h, expected line %0h strobes %0h",
+               line,
+               lbuf.st_strb,
+               w.line,
+               w.strb
+               ));
+        end
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (w.strb[b] && lbuf.st_data[8*b+:8] != w.data[b]) begin
+            fail($sformatf("store data byte %0d of line %0h", b, line));
+            break;
+          end
+        end
+      end
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (lbuf.st_strb[b]) memory[line*LINE_BYTES+longint'(b)] = lbuf.st_data[8*b+:8];
+      end
+      ack_due.push_back(cycle + longint'($urandom_range(max_latency, 1)));
+    end
+    n_ack_valid = 1'b0;
+    if (ack_due.size() > 0 && ack_due[0] <= cycle) begin
+      n_ack_valid = 1'b1;
+      void'(ack_due.pop_front());
+    end
+    if (expected_writes.size() > 0 && !status_stores_pending) begin
+      fail("stores pending but status_stores_pending is low");
+    end
+
+    // mmu
+    n_mmu_resp_valid = 1'b0;
+    if (req_fire) begin
+      if (mmu_outstanding) fail("second MMU request while one is outstanding");
+      mmu_outstanding = 1;
+      mmu_due = cycle + longint'($urandom_range(8, 1));
+      mmu_vpn = mmu_req_vpn;
+      mmu_store = mmu_req_store;
+      tlb_misses++;
+    end else if (mmu_outstanding && mmu_due <= cycle) begin
+      longint unsigned vpn;
+      mmu_outstanding = 0;
+      n_mmu_resp_valid = 1'b1;
+      vpn = mmu_vpn;
+      n_mmu_fault = MMU_OK;
+      n_mmu_readable = 1'b0;
+      n_mmu_writable = 1'b0;
+      n_mmu_ppn = '0;
+      n_mmu_size = PAGE_4K;
+      if (small_pages.exists(vpn)) begin
+        if (mmu_store && small_pages[vpn].writable) small_pages[vpn].dirty = 1;
+        n_mmu_ppn = PPN_W'(small_pages[vpn].ppn);
+        n_mmu_readable = small_pages[vpn].readable;
+        n_mmu_writable = small_pages[vpn].writable && small_pages[vpn].dirty;
+        if (small_pages[vpn].access_fault) n_mmu_fault = MMU_ACCESS_FAULT;
+      end else if (big_pages.exists(vpn >> 9)) begin
+        if (mmu_store && big_pages[vpn>>9].writable) big_pages[vpn>>9].dirty = 1;
+        n_mmu_size = PAGE_2M;
+        n_mmu_ppn = PPN_W'(big_pages[vpn>>9].ppn);
+        n_mmu_readable = big_pages[vpn>>9].readable;
+        n_mmu_writable = big_pages[vpn>>9].writable && big_pages[vpn>>9].dirty;
+        if (big_pages[vpn>>9].access_fault) n_mmu_fault = MMU_ACCESS_FAULT;
+      end else begin
+        n_mmu_fault = MMU_PAGE_FAULT;
+      end
+    end
+    if (mmu_flush_valid && mmu_flush_ready) begin
+      if (mmu_outstanding || mmu_req_valid) fail("flush accepted during a translation");
+      n_flush_valid = 1'b0;
+    end else if (!mmu_flush_valid && $urandom_range(999) < flush_percent) begin
+      n_flush_valid = 1'b1;
+    end
+
+    // reports
+    if (mem_done.valid) handle_report(mem_done.done);
+
+    // commit and squash
+    n_squash = 1'b0;
+    n_commit_mem = '0;
+    if (squash_pending) begin
+      do_squash();
+      n_squash = 1'b1;
+      squash_pending = 0;
+    end else begin
+      commit_some();
+    end
+
+    // micro-op dispatch
+    if (uop_fire) begin
+      uop_presented = 0;
+      last_progress = cycle;
+    end
+    if (!uop_presented && !n_squash && !squash_pending) present_next();
+    n_uop_valid = uop_presented;
+
+    // registers that became readable, and releases
+    for (int p = 0; p < PHYS_REGS; p++) begin
+      if (!reg_free[p] && !reg_written[p] && reg_writer[p] < 0 && int'(cycle) >= reg_written_at[p]) begin
+        reg_written[p] = 1;
+      end
+      if (reg_pending_free[p] && !preg.vlsu_busy[p]) begin
+        reg_pending_free[p] = 0;
+        reg_free[p] = 1;
+        reg_written[p] = 0;
+        reg_writer[p] = -1;
+        for (int j = 0; j < REGB; j++) vrf_bytes[p][j] = 8'($urandom);
+      end
+    end
+
+    // ready and backpressure
+    n_rd_ready = ($urandom_range(99) < ready_percent);
+    n_wr_ready = ($urandom_range(99) < ready_percent);
+    n_ld_ready = ($urandom_range(99) < ready_percent) && (cycle >= longint'(ld_block_cycles));
+    n_st_ready = ($urandom_range(99) < ready_percent) && (cycle >= longint'(st_block_cycles));
+    n_mmu_req_ready = ($urandom_range(99) < 70);
+  endtask
+
+  task automatic drive();
+    mem_uop.valid = n_uop_valid;
+    mem_uop.ruop  = n_uop;
+    for (int p = 0; p < PHYS_REGS; p++) mem_uop.written[p] = reg_written[p];
+    vrf.rd_ready = n_rd_ready;
+    vrf.wr_ready = n_wr_ready;
+    vrf.rd_data_valid = rd_pipe_valid[1];
+    vrf.rd_data = rd_pipe_data[1];
+    lbuf.ld_ready = n_ld_ready;
+    lbuf.st_ready = n_st_ready;
+    lbuf.rsp_valid = n_rsp_valid;
+    lbuf.rsp_tag = n_rsp_tag;
+    lbuf.rsp_data = n_rsp_data;
+    lbuf.rsp_error = n_rsp_error;
+    lbuf.ack_valid = n_ack_valid;
+    lbuf.ack_error = 1'b0;
+    ctrl.squash = n_squash;
+    ctrl.commit_mem = n_commit_mem;
+    ctrl.commit_valid = '0;
+    mmu_req_ready = n_mmu_req_ready;
+    mmu_resp_valid = n_mmu_resp_valid;
+    mmu_resp_ppn = n_mmu_ppn;
+    mmu_resp_size = n_mmu_size;
+    mmu_resp_readable = n_mmu_readable;
+    mmu_resp_writable = n_mmu_writable;
+    mmu_resp_fault = n_mmu_fault;
+    mmu_flush_valid = n_flush_valid;
+  endtask
+
+  // DISPATCH
+  function automatic void present_next();
+    insn_c insn;
+    uop_c u;
+    int need;
+    if (next_insn >= insns.size()) return;
+    if (rob_list.size() >= ROB_ENTRIES) return;
+    insn = insns[next_insn];
+    if (hold_dispatch && insn != hold_insn) return;
+    need = insn.store ? 1 : 2;
+    if (next_uop == 0 && insn.masked) need++;
+    if (free_count() < need) return;
+
+    if (next_uop == 0) begin
+      insn.issued = 0;
+      insn.committed = 0;
+      insn.mask_reg = -1;
+      predict(insn);
+      if (insn.masked) begin
+        insn.mask_reg = take_reg();
+        fill_reg(insn.mask_reg, $urandom_range(6));
+        for (int j = 0; j < REGB; j++) vrf_bytes[insn.mask_reg][j] = insn.v0[j];
+      end
+      if (insn.fof) begin
+        hold_dispatch = 1;
+        hold_insn = insn;
+      end
+    end
+
+    u = new();
+    u.insn = insn;
+    u.k = next_uop;
+    u.rob = rob_next;
+    u.pdst = -1;
+    u.pold = -1;
+    u.pdata = -1;
+    if (insn.store) begin
+      u.pdata = take_reg();
+      fill_reg(u.pdata, $urandom_range(10));
+      for (int j = 0; j < REGB; j++) u.src_data[j] = vrf_bytes[u.pdata][j];
+    end else begin
+      u.pold = take_reg();
+      fill_reg(u.pold, $urandom_range(10));
+      for (int j = 0; j < REGB; j++) u.old_data[j] = vrf_bytes[u.pold][j];
+      u.pdst = take_reg();
+      fill_reg(u.pdst, 0);
+      reg_writer[u.pdst] = 1;
+      reg_owner[u.pdst]  = u;
+    end
+    rob_list.push_back(u);
+    rob_next = (rob_next + 1) % ROB_ENTRIES;
+
+    n_uop = '0;
+    n_uop.uop.op = insn.store ? OP_STORE : OP_LOAD;
+    n_uop.uop.unit = UNIT_MEM;
+    n_uop.uop.first = (next_uop == 0);
+    n_uop.uop.last = (next_uop == insn.uops - 1);
+    n_uop.uop.index = UOP_IDX_W'(next_uop);
+    n_uop.uop.dst_valid = !insn.store;
+    n_uop.uop.src3_valid = insn.store;
+    n_uop.uop.old_valid = !insn.store;
+    n_uop.uop.mask_valid = insn.masked;
+    n_uop.uop.sew = sew_e'(insn.eew_log);
+    n_uop.uop.dst_eew = sew_e'(insn.eew_log);
+    n_uop.uop.lmul = insn.uops == 8 ? LMUL_8 : insn.uops == 4 ? LMUL_4 : insn.uops == 2 ? LMUL_2 : LMUL_1;
+    n_uop.uop.vl = VL_W'(insn.vl);
+    n_uop.uop.vstart = VL_W'(insn.vstart);
+    n_uop.uop.elem_base = VL_W'(next_uop * elements_per_reg(insn));
+    n_uop.uop.scalar = insn.base;
+    n_uop.uop.store = insn.store;
+    n_uop.uop.mop = MOP_UNIT;
+    n_uop.uop.umop = insn.fof ? UMOP_FOF : UMOP_NORMAL;
+    n_uop.pdst = PREG_W'(u.pdst < 0 ? 0 : u.pdst);
+    n_uop.pold = PREG_W'(u.pold < 0 ? 0 : u.pold);
+    n_uop.psrc3 = PREG_W'(u.pdata < 0 ? 0 : u.pdata);
+    n_uop.pmask = PREG_W'(insn.mask_reg < 0 ? 0 : insn.mask_reg);
+    n_uop.rob_idx = ROB_IDX_W'(u.rob);
+    uop_presented = 1;
+    presented = u;
+
+    insn.issued++;
+    next_uop++;
+    if (next_uop == insn.uops) begin
+      next_uop = 0;
+      next_insn++;
+    end
+  endfunction
+
+  // REPORTS FROM THE UNIT
+  function automatic void handle_report(mem_done_t d);
+    uop_c last;
+    insn_c insn;
+    int first_k;
+    int count;
+    last = null;
+    foreach (rob_list[i]) if (rob_list[i].rob == int'(d.rob_idx)) last = rob_list[i];
+    if (last == null) begin
+      // the unit may report a micro-op in the cycle the squash reaches it
+      if (cycle != squash_cycle + 1)
+        fail($sformatf("report for unknown reorder-buffer entry %0d", d.rob_idx));
+      return;
+    end
+    insn = last.insn;
+    count = int'(d.count);
+    first_k = last.k - count + 1;
+    if (!insn.store && (last.k != insn.uops - 1 || count != insn.uops)) begin
+      fail($sformatf(
+           "load report covers %0d micro-ops ending at %0d of %0d", count, last.k, insn.uops));
+    end
+    if (insn.store && count != 1) fail("store report covers more than one micro-op");
+    begin
+      bit expect_stop;
+      expect_stop = insn.stopped && (insn.store ? (insn.stop_element < (last.k + 1) * elements_per_reg(
+          insn)) : 1);
+      if (insn.stopped && insn.trim) begin
+        if (!d.trim || d.fault || int'(d.vstart) != insn.stop_element) begin
+          fail($sformatf(
+               "fault-only-first trim expected at %0d, got trim %0b fault %0b vstart %0d",
+               insn.stop_element,
+               d.trim,
+               d.fault,
+               d.vstart
+               ));
+        end
+      end else if (expect_stop) begin
+        if (!d.fault || d.trim || int'(d.vstart) != insn.stop_element || int'(d.cause) != insn.cause
+            || d.tval != insn.tval) begin
+          fail($sformatf(
+               "fault expected element %0d cause %0d tval %0h, got fault %0b element %0d cause %0d tval %0h",
+               insn.stop_element,
+               insn.cause,
+               insn.tval,
+               d.fault,
+               d.vstart,
+               d.cause,
+               d.tval
+               ));
+        end
+      end else if (d.fault || d.trim) begin
+        fail($sformatf(
+             "unexpected fault at element %0d cause %0d tval %0h", d.vstart, d.cause, d.tval));
+      end
+    end
+    foreach (rob_list[i]) begin
+      if (rob_list[i].insn == insn && rob_list[i].k >= first_k && rob_list[i].k <= last.k) begin
+        if (rob_list[i].reported) fail("micro-op reported twice");
+        rob_list[i].reported = 1;
+      end
+    end
+    last_progress = cycle;
+  endfunction
+
+  function automatic void handle_done(int p);
+    uop_c u;
+    u = reg_owner[p];
+    if (u == null || reg_writer[p] < 0) begin
+      // a load that finishes as the squash reaches the unit may still report done
+      if (cycle > squash_cycle + 2) begin
+        fail($sformatf(
+             "done for register %0d with no live load (last squash at %0d, free %0b pending %0b, w_idx %0d squashed %0b)",
+             p,
+             squash_cycle,
+             reg_free[p],
+             reg_pending_free[p],
+             dut.u_ldq.w_idx,
+             dut.u_ldq.squashed[dut.u_ldq.w_idx]
+             ));
+      end
+      return;
+    end
+    if (u.done) fail($sformatf("second done for register %0d", p));
+    u.done = 1;
+    check_load(u);
+  endfunction
+
+  // COMMIT
+  function automatic void commit_some();
+    int budget;
+    int n;
+    budget = $urandom_range(2);
+    n = 0;
+    while (n < budget && rob_list.size() > 0) begin
+      uop_c u;
+      u = rob_list[0];
+      if (!u.reported || u.insn.issued != u.insn.uops) break;
+      execute(u);
+      u.committed = 1;
+      u.insn.committed++;
+      void'(rob_list.pop_front());
+      n++;
+      if (u.insn.store) release_reg(u.pdata);
+      else release_reg(u.pold);
+      check_load(u);
+      if (u.insn.committed == u.insn.uops) begin
+        release_reg(u.insn.mask_reg);
+        if (u.insn.stopped && u.insn.trim) trims++;
+        if (u.insn.stopped && !u.insn.trim) begin
+          traps++;
+          squash_pending = 1;
+          trap_insn = u.insn;
+          break;
+        end
+        if (hold_dispatch && hold_insn == u.insn) hold_dispatch = 0;
+      end
+    end
+    n_commit_mem = 2'(n);
+    if (n > 0) last_progress = cycle;
+  endfunction
+
+  // element-wise reference of one micro-op at its commit
+  function automatic void execute(uop_c u);
+    insn_c insn;
+    int bytes;
+    int per_reg;
+    int limit;
+    insn = u.insn;
+    bytes = 1 << insn.eew_log;
+    per_reg = elements_per_reg(insn);
+    limit = insn.stopped ? insn.stop_element : insn.vl;
+    if (!insn.store) begin
+      for (int j = 0; j < REGB; j++) begin
+        int e;
+        longint unsigned pa;
+        e = u.k * per_reg + j / bytes;
+        if (e < limit && element_active(insn, e)) begin
+          void'(translate(insn.base + longint'(u.k * REGB + j), 0, pa));
+          u.expect_data[j] = bad_lines.exists(pa / LINE_BYTES) ? 8'h00 : read_ref(pa);
+        end else begin
+          u.expect_data[j] = u.old_data[j];
+        end
+      end
+    end else begin
+      write_t w;
+      bit open;
+      longint unsigned va_line;
+      open = 0;
+      for (int j = 0; j < REGB; j++) begin
+        int e;
+        longint unsigned va;
+        longint unsigned pa;
+        e  = u.k * per_reg + j / bytes;
+        va = insn.base + longint'(u.k * REGB + j);
+        if (!(e < limit && element_active(insn, e))) continue;
+        void'(translate(va, 1, pa));
+        ref_memory[pa] = u.src_data[j];
+        if (open && (va / LINE_BYTES) != va_line) begin
+          expected_writes.push_back(w);
+          open = 0;
+        end
+        if (!open) begin
+          open = 1;
+          va_line = va / LINE_BYTES;
+          w.line = pa / LINE_BYTES;
+          w.strb = '0;
+        end
+        w.strb[pa%LINE_BYTES] = 1'b1;
+        w.data[pa%LINE_BYTES] = u.src_data[j];
+      end
+      if (open) expected_writes.push_back(w);
+    end
+  endfunction
+
+  function automatic void check_load(uop_c u);
+    if (u.insn.store || !u.done || !u.committed || u.checked) return;
+    u.checked = 1;
+    for (int j = 0; j < REGB; j++) begin
+      if (vrf_bytes[u.pdst][j] != u.expect_data[j]) begin
+        string bad;
+        bad = "";
+        for (int i = 0; i < REGB; i++) begin
+          bad = {
+            bad,
+            (vrf_bytes[u.pdst][i] == u.expect_data[i]) ? "." :
+                      (vrf_bytes[u.pdst][i] == u.old_data[i]) ? "o" : "x"
+          };
+        end
+        fail($sformatf(
+             "load %0d micro-op %0d byte %0d is %02h, expected %02h (eew %0d vl %0d vstart %0d masked %0b base %0h) %s",
+             u.insn.id,
+             u.k,
+             j,
+             vrf_bytes[u.pdst][j],
+             u.expect_data[j],
+             8 << u.insn.eew_log,
+             u.insn.vl,
+             u.insn.vstart,
+             u.insn.masked,
+             u.insn.base,
+             bad
+             ));
+        begin
+          longint unsigned pa;
+          void'(translate(u.insn.base + longint'(u.k * REGB), 0, pa));
+          $display("  wb lines %0d offset %0d tags %h %h %h, expected first line %h",
+                   wb_lines[u.pdst], wb_offset[u.pdst], wb_tag_line[u.pdst][0],
+                   wb_tag_line[u.pdst][1], wb_tag_line[u.pdst][2], pa / 64);
+        end
+        break;
+      end
+    end
+    reg_owner[u.pdst]  = null;
+    reg_writer[u.pdst] = -1;
+    release_reg(u.pdst);
+  endfunction
+
+  // SQUASH
+  // Everything younger than the trapping instruction is dropped and
+  // dispatched again, as software would after handling the trap.
+  function automatic void do_squash();
+    int resume;
+    squash_cycle = cycle;
+    if (rob_list.size() > 0 || uop_presented) squashes++;
+    foreach (rob_list[i]) begin
+      uop_c u;
+      u = rob_list[i];
+      if (u.insn.store) release_reg(u.pdata);
+      else begin
+        // in-flight data of a squashed load may still land, so the register
+        // stays writable until it is freed
+        release_reg(u.pold);
+        reg_owner[u.pdst] = null;
+        release_reg(u.pdst);
+      end
+      if (u.k == 0) release_reg(u.insn.mask_reg);
+    end
+    rob_list.delete();
+    uop_presented = 0;
+    resume = 0;
+    foreach (insns[i]) if (insns[i] == trap_insn) resume = i + 1;
+    next_insn = resume;
+    next_uop = 0;
+    hold_dispatch = 0;
+  endfunction
+
+  // TEST SETUP
+  function automatic void reset_model();
+    insns.delete();
+    rob_list.delete();
+    reads.delete();
+    ack_due.delete();
+    expected_writes.delete();
+    small_pages.delete();
+    big_pages.delete();
+    bad_lines.delete();
+    memory.delete();
+    ref_memory.delete();
+    for (int p = 0; p < PHYS_REGS; p++) begin
+      reg_free[p] = 1;
+      reg_pending_free[p] = 0;
+      reg_written[p] = 0;
+      reg_writer[p] = -1;
+      reg_owner[p] = null;
+    end
+    for (int t = 0; t < LOAD_TAGS; t++) tag_busy[t] = 0;
+    next_insn = 0;
+    next_uop = 0;
+    rob_next = 0;
+    squash_pending = 0;
+    hold_dispatch = 0;
+    uop_presented = 0;
+    mmu_outstanding = 0;
+    rd_pipe_valid = '0;
+    n_uop_valid = 0;
+    n_rsp_valid = 0;
+    n_ack_valid = 0;
+    n_squash = 0;
+    n_commit_mem = 0;
+    n_mmu_resp_valid = 0;
+    n_flush_valid = 0;
+    n_rd_ready = 0;
+    n_wr_ready = 0;
+    n_ld_ready = 0;
+    n_st_ready = 0;
+    n_mmu_req_ready = 0;
+    n_uop = '0;
+    n_rsp_tag = '0;
+    n_rsp_data = '0;
+    n_rsp_error = 0;
+    n_mmu_ppn = '0;
+    n_mmu_size = '0;
+    n_mmu_readable = 0;
+    n_mmu_writable = 0;
+    n_mmu_fault = '0;
+    ready_percent = 80;
+    st_block_cycles = 0;
+    ld_block_cycles = 0;
+    max_latency = 20;
+    error_percent = 0;
+    flush_percent = 2;
+    errors = 0;
+    tlb_misses = 0;
+    load_waits = 0;
+    store_holds = 0;
+    overflows = 0;
+    tag_ring_full = 0;
+    squashes = 0;
+    trims = 0;
+    traps = 0;
+  endfunction
+
+  // map every page readable and writable, dirty unless asked
+  function automatic void map_pages(int fault_pages);
+    for (int p = 0; p < SMALL_PAGES; p++) begin
+      pte_t pte;
+      pte.ppn = 64'h8_0000 + longint'(p * 7 + 3);
+      pte.readable = 1;
+      pte.writable = 1;
+      pte.dirty = ($urandom_range(3) != 0);
+      pte.access_fault = 0;
+      small_pages[(SMALL_BASE>>12)+longint'(p)] = pte;
+    end
+    for (int p = 0; p < BIG_PAGES; p++) begin
+      pte_t pte;
+      pte.ppn = 64'h40_0000 + longint'(p * 512);
+      pte.readable = 1;
+      pte.writable = 1;
+      pte.dirty = 1;
+      pte.access_fault = 0;
+      big_pages[(BIG_BASE>>21)+longint'(p)] = pte;
+    end
+    for (int f = 0; f < fault_pages; f++) begin
+      longint unsigned vpn;
+      vpn = (SMALL_BASE >> 12) + longint'($urandom_range(SMALL_PAGES - 1));
+      case ($urandom_range(
+          3
+      ))
+        0: small_pages.delete(vpn);
+        1: small_pages[vpn].access_fault = 1;
+        2: small_pages[vpn].readable = 0;
+        default: small_pages[vpn].writable = 0;
+      endcase
+    end
+  endfunction
+
+  function automatic insn_c make_insn(bit store, int eew_log, int uops, int vl, int vstart,
+                                      bit masked, longint unsigned base, bit fof);
+    insn_c insn;
+    insn = new();
+    insn.id = insns.size();
+    insn.store = store;
+    insn.eew_log = eew_log;
+    insn.uops = uops;
+    insn.vl = vl;
+    insn.vstart = vstart;
+    insn.masked = masked;
+    insn.base = base;
+    insn.fof = fof && !store;
+    for (int j = 0; j < REGB; j++) insn.v0[j] = masked ? 8'($urandom) : 8'hff;
+    insns.push_back(insn);
+    return insn;
+  endfunction
+
+  function automatic longint unsigned random_base(int eew_log, int span);
+    longint unsigned base;
+    case ($urandom_range(
+        9
+    ))
+      0, 1: base = BIG_BASE + longint'($urandom_range(2 * 1024 * 1024 - 1));
+      2:
+      base = SMALL_BASE + longint'($urandom_range(SMALL_PAGES - 2)) * PAGE + PAGE -
+          longint'($urandom_range(span));  // ends across a page
+      3:
+      base = SMALL_BASE + longint'($urandom_range(SMALL_PAGES - 2)) * PAGE +
+          longint'($urandom_range(63)) * 64 + 64 - longint'($urandom_range(8));  // near a line end
+      default: base = SMALL_BASE + longint'($urandom_range((SMALL_PAGES - 1) * 4096 - 1));
+    endcase
+    if ($urandom_range(3) != 0) base = base & ~((64'd1 << eew_log) - 1);
+    return base;
+  endfunction
+
+  function automatic void random_program(int count, bit allow_fof);
+    for (int i = 0; i < count; i++) begin
+      int eew_log, uops, vlmax, vl, vstart;
+      bit store, masked, fof;
+      eew_log = $urandom_range(3);
+      uops = 1 << $urandom_range(3);
+      vlmax = uops * (REGB >> eew_log);
+      case ($urandom_range(
+          5
+      ))
+        0: vl = 0;
+        1, 2: vl = vlmax;
+        default: vl = $urandom_range(vlmax);
+      endcase
+      vstart = ($urandom_range(5) == 0 && vl > 0) ? $urandom_range(vl - 1) : 0;
+      store = 1'($urandom_range(1));
+      masked = $urandom_range(2) == 0;
+      fof = allow_fof && !store && $urandom_range(7) == 0;
+      void'(make_insn(
+          store, eew_log, uops, vl, vstart, masked, random_base(eew_log, vlmax << eew_log), fof
+      ));
+    end
+  endfunction
+
+  function automatic int loads_unchecked();
+    int n = 0;
+    for (int p = 0; p < PHYS_REGS; p++) if (reg_owner[p] != null) n++;
+    return n;
+  endfunction
+
+  // RUN
+  task automatic run_test(string name);
+    longint unsigned start;
+    bit finished;
+    test_name = name;
+    reset_dut(3);
+    start = cycle;
+    last_progress = cycle;
+    finished = 0;
+    while (!finished) begin
+      @(negedge clk);
+      step();
+      @(posedge clk);
+      #1;
+      drive();
+      if (next_insn >= insns.size() && rob_list.size() == 0 && !uop_presented && !squash_pending
+          && loads_unchecked() == 0
+          && expected_writes.size() == 0 && ctrl.vlsu_idle && !status_stores_pending
+          && !status_loads_pending && preg.vlsu_busy == '0) begin
+        finished = 1;
+      end
+      if (cycle - last_progress > WATCHDOG) begin
+        fail($sformatf(
+             "watchdog: no progress for %0d cycles (insn %0d of %0d, rob %0d, writes %0d, unchecked %0d, idle %0b, loads %0b, stores %0b, busy %0h)",
+             WATCHDOG,
+             next_insn,
+             insns.size(),
+             rob_list.size(),
+             expected_writes.size(),
+             loads_unchecked(),
+             ctrl.vlsu_idle,
+             status_loads_pending,
+             status_stores_pending,
+             preg.vlsu_busy
+             ));
+        for (int p = 0; p < PHYS_REGS; p++) begin
+          if (reg_owner[p] != null) begin
+            $display(
+                "  unchecked p%0d insn %0d k %0d done %0b committed %0b reported %0b stopped %0b trim %0b fof %0b vl %0d",
+                p, reg_owner[p].insn.id, reg_owner[p].k, reg_owner[p].done, reg_owner[p].committed,
+                reg_owner[p].reported, reg_owner[p].insn.stopped, reg_owner[p].insn.trim,
+                reg_owner[p].insn.fof, reg_owner[p].insn.vl);
+          end
+        end
+        finished = 1;
+      end
+    end
+    // final memory
+    foreach (ref_memory[a]) begin
+      if (read_memory(a) != ref_memory[a]) begin
+        fail($sformatf("memory %0h is %02h, expected %02h", a, read_memory(a), ref_memory[a]));
+        break;
+      end
+    end
+    foreach (memory[a]) begin
+      if (memory[a] != read_ref(a)) begin
+        fail($sformatf("memory %0h written with %02h, expected %02h", a, memory[a], read_ref(a)));
+        break;
+      end
+    end
+    if (errors == 0) begin
+      passed++;
+      $display(
+          "PASS %s (%0d instructions, %0d cycles, %0d MMU requests, %0d load wait cycles, %0d store hold cycles, %0d filter overflows, %0d traps, %0d squashes with younger work, %0d trims)",
+          name, insns.size(), cycle - start, tlb_misses, load_waits, store_holds, overflows, traps,
+          squashes, trims);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+  endtask
+
+  task automatic reset_dut(int cycles);
+    rst = 1'b1;
+    drive();
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst = 1'b0;
+  endtask
+
+  function automatic void require(bit condition, string message);
+    if (!condition && errors == 0) begin
+      $display("FAIL %s: %s", test_name, message);
+      errors++;
+      passed--;
+      failed++;
+    end
+  endfunction
+
+  task automatic test_tags_full();
+    reset_model();
+    map_pages(0);
+    max_latency = 400;
+    for (int i = 0; i < 6; i++) begin
+      void'(make_insn(0, 0, 8, 8 * REGB, 0, 0, SMALL_BASE + longint'(i * 8 * REGB + 7), 0));
+    end
+    run_test("load_tags_full");
+    // the small build runs out of load queue entries before it runs out of tags
+    if (kok_vlsu_pkg::LMQ_DEPTH * kok_vlsu_pkg::UOP_LINES > LOAD_TAGS) begin
+      require(tag_ring_full > 0, "the load tag ring never filled");
+    end
+  endtask
+
+  task automatic test_overflow();
+    reset_model();
+    map_pages(0);
+    st_block_cycles = int'(cycle) + 400;
+    for (int i = 0; i < STORE_FILTER / 2 + 4; i++) begin
+      void'(make_insn(1, 0, 1, REGB, 0, 0, SMALL_BASE + longint'(i * 256 + 48), 0));
+    end
+    void'(make_insn(
+        0, 0, 1, REGB, 0, 0, SMALL_BASE + longint'((STORE_FILTER / 2 + 3) * 256 + 8), 0
+    ));
+    void'(make_insn(0, 0, 1, REGB, 0, 0, SMALL_BASE + 64'h10, 0));
+    run_test("store_filter_overflow");
+    require(overflows > 0, "the store filter never overflowed");
+    require(load_waits > 0, "no load waited behind the overflow");
+  endtask
+
+  // DIRECTED TESTS
+  task automatic test_basic();
+    reset_model();
+    map_pages(0);
+    for (int eew_log = 0; eew_log < 4; eew_log++) begin
+      void'(make_insn(1, eew_log, 2, 2 * (REGB >> eew_log), 0, 0, SMALL_BASE + 64'h100, 0));
+      void'(make_insn(0, eew_log, 2, 2 * (REGB >> eew_log), 0, 0, SMALL_BASE + 64'h100, 0));
+      void'(make_insn(0, eew_log, 1, (REGB >> eew_log) - 3, 1, 1, SMALL_BASE + 64'h13, 0));
+    end
+    run_test("basic");
+  endtask
+
+  task automatic test_store_then_load();
+    reset_model();
+    map_pages(0);
+    st_block_cycles = int'(cycle) + 300;
+    void'(make_insn(1, 3, 1, REGB / 8, 0, 0, SMALL_BASE + 64'h2000, 0));
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, SMALL_BASE + 64'h2000 + 64'd8, 0));
+    void'(make_insn(0, 0, 1, REGB, 0, 1, SMALL_BASE + 64'h2000 - 64'd5, 0));
+    run_test("load_waits_for_older_store");
+    require(load_waits > 0, "no load waited for a store");
+  endtask
+
+  task automatic test_load_then_store();
+    reset_model();
+    map_pages(0);
+    ld_block_cycles = int'(cycle) + 300;
+    void'(make_insn(0, 2, 2, 2 * REGB / 4, 0, 0, SMALL_BASE + 64'h3000, 0));
+    void'(make_insn(1, 2, 2, 2 * REGB / 4, 0, 0, SMALL_BASE + 64'h3000, 0));
+    void'(make_insn(0, 2, 2, 2 * REGB / 4, 0, 0, SMALL_BASE + 64'h3000, 0));
+    run_test("store_behind_older_load");
+    require(store_holds > 0, "no store write waited for an older load");
+  endtask
+
+  task automatic test_straddle();
+    reset_model();
+    map_pages(0);
+    void'(make_insn(1, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h3c, 0));
+    void'(make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h3c, 0));
+    void'(make_insn(1, 3, 1, REGB / 8, 0, 0, SMALL_BASE + PAGE - 64'd4, 0));
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, SMALL_BASE + PAGE - 64'd4, 0));
+    void'(make_insn(0, 2, 4, 4 * REGB / 4, 0, 1, BIG_BASE + BIG_PAGE - 64'd6, 0));
+    run_test("straddling_elements");
+  endtask
+
+  task automatic test_faults();
+    longint unsigned hole;
+    reset_model();
+    map_pages(0);
+    hole = (SMALL_BASE >> 12) + 5;
+    small_pages.delete(hole);
+    small_pages[hole+2].access_fault = 1;
+    small_pages[hole+4].writable = 0;
+    small_pages[hole+6].dirty = 0;
+    // element 0
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, (hole << 12) + 64'h10, 0));
+    // later element, element split across the page
+    void'(make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, (hole << 12) - 64'd60, 0));
+    void'(make_insn(1, 3, 2, 2 * REGB / 8, 0, 1, (hole << 12) - 64'd52, 0));
+    // access fault
+    void'(make_insn(0, 1, 1, REGB / 2, 0, 0, ((hole + 2) << 12) - 64'd20, 0));
+    // store to a read-only page, and to a clean writable page
+    void'(make_insn(1, 0, 1, REGB, 0, 0, ((hole + 4) << 12) - 64'd9, 0));
+    void'(make_insn(0, 0, 1, REGB, 0, 0, (hole + 6) << 12, 0));
+    void'(make_insn(1, 0, 1, REGB, 0, 0, (hole + 6) << 12, 0));
+    // non-canonical
+    void'(make_insn(0, 2, 1, REGB / 4, 0, 0, 64'h0000_0040_0000_0000, 0));
+    // fault-only-first at element 0 and later
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, (hole << 12) + 64'h8, 1));
+    void'(make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, (hole << 12) - 64'd24, 1));
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, SMALL_BASE, 0));
+    run_test("faults");
+    require(traps >= 5 && trims == 1, "fault cases did not all occur");
+  endtask
+
+  task automatic test_squash();
+    longint unsigned hole;
+    reset_model();
+    map_pages(0);
+    hole = (SMALL_BASE >> 12) + 9;
+    small_pages.delete(hole);
+    max_latency = 60;
+    void'(make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h40, 0));
+    void'(make_insn(1, 3, 1, REGB / 8, 0, 0, SMALL_BASE + 64'h1040, 0));
+    void'(make_insn(0, 3, 4, 4 * REGB / 8, 0, 0, (hole << 12) - longint'(REGB * 3 / 2) - 64'd8, 0));
+    void'(make_insn(0, 0, 2, 2 * REGB, 0, 1, SMALL_BASE + 64'h40, 0));
+    void'(make_insn(1, 0, 2, 2 * REGB, 0, 0, SMALL_BASE + 64'h2040, 0));
+    void'(make_insn(0, 1, 4, 4 * REGB / 2, 0, 0, SMALL_BASE + 64'h2040, 0));
+    run_test("squash_after_fault");
+    require(squashes > 0, "no squash dropped younger work");
+  endtask
+
+  task automatic test_errors();
+    reset_model();
+    map_pages(0);
+    bad_lines[(64'h8_0000+3*7+3)*64+2] = 1;
+    void'(make_insn(0, 0, 2, 2 * REGB, 0, 0, SMALL_BASE + 3 * PAGE + 64'h70, 0));
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 1, SMALL_BASE + 3 * PAGE + 64'h88, 0));
+    run_test("read_errors");
+  endtask
+
+  task automatic test_edges();
+    reset_model();
+    map_pages(0);
+    void'(make_insn(0, 0, 1, 0, 0, 0, SMALL_BASE, 0));  // vl = 0
+    void'(make_insn(1, 0, 1, 0, 0, 0, SMALL_BASE, 0));
+    void'(make_insn(
+        0, 1, 2, 2 * REGB / 2, 2 * REGB / 2 - 1, 0, SMALL_BASE + 64'h31, 0
+    ));  // vstart near vl
+    begin
+      insn_c insn;
+      insn = make_insn(0, 2, 1, REGB / 4, 0, 1, SMALL_BASE + 64'h500, 0);  // fully masked
+      for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+      insn = make_insn(1, 2, 1, REGB / 4, 0, 1, SMALL_BASE + 64'h500, 0);
+      for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    end
+    run_test("vl_vstart_mask_edges");
+  endtask
+
+  task automatic test_random(int count, int fault_pages, int ready, string name);
+    reset_model();
+    map_pages(fault_pages);
+    ready_percent = ready;
+    if (fault_pages > 0) begin
+      bad_lines[(64'h8_0000+1*7+3)*64+5] = 1;
+    end
+    random_program(count, fault_pages > 0);
+    run_test(name);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    reset_model();
+    drive();
+    reset_dut(5);
+
+    test_basic();
+    test_store_then_load();
+    test_load_then_store();
+    test_straddle();
+    test_faults();
+    test_squash();
+    test_errors();
+    test_edges();
+    test_overflow();
+    test_tags_full();
+    test_random(200, 0, 90, "random_clean");
+    test_random(200, 0, 40, "random_backpressure");
+    test_random(300, 3, 75, "random_faults");
+
+    $display("unit-vlsu: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit-vlsu failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,531 @@
+// Unit-stride address generation and translation of memory micro-ops.
+module kok_vlsu_agen
+  import kok_pkg::*;
+  import kok_vlsu_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic squash,
+
+    // MICRO-OPS
+    input  logic                  uop_valid,
+    output logic                  uop_ready,
+    input  ruop_t                 uop,
+    input  logic  [PHYS_REGS-1:0] written,
+
+    // MASK READS
+    output logic              mask_rd_valid,
+    input  logic              mask_rd_ready,
+    output logic [PREG_W-1:0] mask_rd_preg,
+    output logic              mask_rd_beat,
+    input  logic              mask_data_valid,
+    input  logic              mask_data_beat,
+    input  logic [  DLEN-1:0] mask_data,
+
+    // MICRO-TLB
+    output logic       [VPN_W-1:0] lookup_vpn     [UNIT_LINES_PER_CYCLE],
+    input  logic                   lookup_hit     [UNIT_LINES_PER_CYCLE],
+    input  logic       [PPN_W-1:0] lookup_ppn     [UNIT_LINES_PER_CYCLE],
+    input  page_size_e             lookup_size    [UNIT_LINES_PER_CYCLE],
+    input  logic                   lookup_readable[UNIT_LINES_PER_CYCLE],
+    input  logic                   lookup_writable[UNIT_LINES_PER_CYCLE],
+    output logic                   miss_valid,
+    input  logic                   miss_ready,
+    output logic       [VPN_W-1:0] miss_vpn,
+    output logic                   miss_store,
+    input  logic                   answer_valid,
+    input  mmu_fault_e             answer_fault,
+    input  logic                   answer_readable,
+    input  logic                   answer_writable,
+
+    // QUEUE SPACE
+    input logic                  load_room,   // load micro-op entry free
+    input logic                  store_room,  // store micro-op entry free
+    input logic [ TAG_PTR_W-1:0] tags_free,
+    input logic [LOAD_TAG_W-1:0] tag_tail,
+    input logic                  sq_free,     // one store queue entry free
+
+    // GENERATION EVENTS
+    output logic                                  start_valid,
+    output gen_start_t                            start,
+    output logic                                  end_valid,
+    output gen_end_t                              end_info,
+    output logic       [        LINE_COUNT_W-1:0] tags_taken,
+    output logic                                  sq_taken,
+    output logic       [UNIT_LINES_PER_CYCLE-1:0] line_valid,
+    output gen_line_t                             line       [UNIT_LINES_PER_CYCLE],
+    output logic       [          LOAD_TAG_W-1:0] line_tag   [UNIT_LINES_PER_CYCLE],
+    output logic                                  line_store,
+
+    // REPORTS
+    input  logic      report_busy,    // the load write-back owns mem_done this cycle
+    output logic      report_valid,
+    output mem_done_t report,
+    output fault_t    fault_record,
+    input  logic      fault_reported, // the stopped load has been reported
+
+    output logic [PHYS_REGS-1:0] busy_regs,
+    output logic                 loads_held,
+    output logic                 stores_held
+);
+
+  localparam int unsigned LINE_VA_W = XLEN - LINE_OFFSET_W;
+  localparam int unsigned K = UNIT_LINES_PER_CYCLE;
+
+  typedef enum logic [1:0] {
+    GEN_LOOKUP,
+    GEN_MISS,
+    GEN_WAIT,
+    GEN_FAULT
+  } gen_state_e;
+
+  // ENTRY STAGE
+  logic e_valid;
+  ruop_t e_uop;
+  logic [XLEN-1:0] e_addr;
+  logic [1:0] e_asked;
+  logic [1:0] e_got;
+  logic [DLEN-1:0] e_mask_beat[BEATS];
+  logic e_ready;
+  logic e_advance;
+
+  // The stages keep the whole renamed micro-op and synthesis drops the
+  // fields that generation never reads.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // MASK STAGE
+  logic m_valid;
+  ruop_t m_uop;
+  logic [XLEN-1:0] m_addr;
+  logic [VLENB-1:0] m_elements;  // mask bit per element of the register
+  logic m_advance;
+
+  // GENERATION STAGE
+  logic g_valid;
+  ruop_t g_uop;
+  logic [XLEN-1:0] g_addr;
+  logic [VLENB-1:0] g_bytes;
+  logic [SPAN_BYTES-1:0] g_span;
+  logic [UOP_LINES-1:0] g_pending;
+  logic [LINE_VA_W-1:0] g_line_va[UOP_LINES];
+  logic [LINE_COUNT_W-1:0] g_lines;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic g_skip;
+  gen_state_e g_state;
+  logic [LINE_IDX_W-1:0] g_fault_line;
+  cause_e g_fault_cause;
+  logic g_done;
+  logic finish_fault;
+
+  // INSTRUCTION STATE
+  logic inst_stopped;  // a fault ended generation for this instruction
+  logic fault_block;  // hold new instructions until the fault is reported
+  fault_t fault;
+
+  logic mask_wait;
+
+  // ENTRY
+  assign e_ready = !e_uop.uop.mask_valid || (e_got == 2'b11);
+  assign e_advance = e_valid && e_ready && (!m_valid || m_advance);
+  assign uop_ready = !rst && !squash && (!e_valid || e_advance);
+
+  assign mask_wait = e_valid && e_uop.uop.mask_valid && (e_asked != 2'b11);
+  assign mask_rd_valid = mask_wait && written[e_uop.pmask];
+  assign mask_rd_preg = e_uop.pmask;
+  assign mask_rd_beat = e_asked[0];
+
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      e_valid <= 1'b0;
+      e_asked <= '0;
+      e_got   <= '0;
+    end else begin
+      if (uop_valid && uop_ready) begin
+        e_valid <= 1'b1;
+        e_asked <= '0;
+        e_got   <= '0;
+      end else if (e_advance) begin
+        e_valid <= 1'b0;
+      end
+      if (mask_rd_valid && mask_rd_ready) e_asked[mask_rd_beat] <= 1'b1;
+      if (mask_data_valid) e_got[mask_data_beat] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (uop_valid && uop_ready) begin
+      e_uop  <= uop;
+      e_addr <= uop.uop.scalar + (XLEN'(uop.uop.elem_base) << uop.uop.dst_eew);
+    end
+    if (mask_data_valid) e_mask_beat[mask_data_beat] <= mask_data;
+  end
+
+  // MASK BITS OF THIS REGISTER
+  logic [ VLEN-1:0] v0_image;
+  logic [VLENB-1:0] v0_shifted;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned b = 0; b < BEATS; b++) begin
+        v0_image[8*(LANE_REG_BYTES*l+8*b)+:64] = e_mask_beat[b][64*l+:64];
+      end
+    end
+    v0_shifted = VLENB'(v0_image >> e_uop.uop.elem_base);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      m_valid <= 1'b0;
+    end else if (e_advance) begin
+      m_valid <= 1'b1;
+    end else if (m_advance) begin
+      m_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_advance) begin
+      m_uop      <= e_uop;
+      m_addr     <= e_addr;
+      m_elements <= e_uop.uop.mask_valid ? v0_shifted : '1;
+    end
+  end
+
+  // ACTIVE BYTES
+  logic [      VL_W-1:0] elements;
+  logic [      VL_W-1:0] low;
+  logic [      VL_W-1:0] high;
+  logic [REG_BYTE_W-1:0] low_byte;
+  logic [REG_BYTE_W-1:0] high_byte;
+  logic [     VLENB-1:0] m_bytes;
+  logic [SPAN_BYTES-1:0] m_span;
+  logic [ LINE_VA_W-1:0] m_line_va [UOP_LINES];
+  logic [ UOP_LINES-1:0] m_pending;
+
+  always_comb begin
+    elements = VL_W'(VLENB >> m_uop.uop.dst_eew);
+    low = (m_uop.uop.vstart > m_uop.uop.elem_base) ? m_uop.uop.vstart - m_uop.uop.elem_base : '0;
+    high = (m_uop.uop.vl > m_uop.uop.elem_base) ? m_uop.uop.vl - m_uop.uop.elem_base : '0;
+    if (low > elements) low = elements;
+    if (high > elements) high = elements;
+    low_byte  = REG_BYTE_W'(low << m_uop.uop.dst_eew);
+    high_byte = REG_BYTE_W'(high << m_uop.uop.dst_eew);
+    for (int unsigned j = 0; j < VLENB; j++) begin
+      m_bytes[j] = m_elements[j>>m_uop.uop.dst_eew]
+          && (REG_BYTE_W'(j) >= low_byte) && (REG_BYTE_W'(j) < high_byte);
+    end
+    m_span = SPAN_BYTES'(m_bytes) << m_addr[LINE_OFFSET_W-1:0];
+    for (int unsigned i = 0; i < UOP_LINES; i++) begin
+      m_line_va[i] = m_addr[XLEN-1:LINE_OFFSET_W] + LINE_VA_W'(i);
+      m_pending[i] = |m_span[LINE_BYTES*i+:LINE_BYTES];
+    end
+  end
+
+  // INTO GENERATION
+  logic room;
+  assign room = m_uop.uop.store ? store_room : load_room;
+  assign m_advance = m_valid && !squash && (!g_valid || g_done) && room
+      && !(m_uop.uop.first && (fault_block || finish_fault));
+
+  assign start_valid = m_advance;
+  assign start = '{
+          store: m_uop.uop.store,
+          pdst: m_uop.pdst,
+          pold: m_uop.pold,
+          pdata: m_uop.psrc3,
+          rob_idx: m_uop.rob_idx
+      };
+
+  // LINE CANDIDATES
+  logic   [  LINE_IDX_W-1:0] candidate       [K];
+  logic   [           K-1:0] candidate_valid;
+  logic   [           K-1:0] candidate_ok;
+  logic   [           K-1:0] canonical;
+  logic   [       VPN_W-1:0] candidate_vpn   [K];
+  logic                      c0_miss;
+  logic                      c0_fault;
+  cause_e                    c0_cause;
+  cause_e                    access_cause;
+  cause_e                    page_cause;
+  logic   [LINE_COUNT_W-1:0] emit_count;
+  logic   [           K-1:0] emit;
+  logic   [   UOP_LINES-1:0] emit_lines;
+  logic                      emit_allowed;
+
+  always_comb begin
+    logic [UOP_LINES-1:0] remaining;
+    remaining = g_pending;
+    for (int unsigned k = 0; k < K; k++) begin
+      candidate[k] = '0;
+      candidate_valid[k] = 1'b0;
+      for (int i = UOP_LINES - 1; i >= 0; i--) begin
+        if (remaining[i]) begin
+          candidate[k] = LINE_IDX_W'(i);
+          candidate_valid[k] = 1'b1;
+        end
+      end
+      if (candidate_valid[k]) remaining[candidate[k]] = 1'b0;
+      // one store line a cycle
+      if (k > 0 && g_uop.uop.store) candidate_valid[k] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < K; k++) begin
+      candidate_vpn[k] = g_line_va[candidate[k]][VPN_W+PAGE_OFFSET_W-LINE_OFFSET_W-1:
+                                                PAGE_OFFSET_W-LINE_OFFSET_W];
+      lookup_vpn[k] = candidate_vpn[k];
+      canonical[k] = (g_line_va[candidate[k]][LINE_VA_W-1:VA_W-1-LINE_OFFSET_W] == '0)
+          || (g_line_va[candidate[k]][LINE_VA_W-1:VA_W-1-LINE_OFFSET_W] == '1);
+      candidate_ok[k] = candidate_valid[k] && canonical[k] && lookup_hit[k]
+          && (g_uop.uop.store ? lookup_writable[k] : lookup_readable[k]);
+    end
+  end
+
+  assign access_cause = g_uop.uop.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+  assign page_cause = g_uop.uop.store ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+
+  // A store that hits a read-only entry asks the MMU again, because the
+  // dirty bit may have been set since the entry was filled.
+  assign c0_miss = canonical[0] && (!lookup_hit[0] || (g_uop.uop.store && !lookup_writable[0]));
+  assign c0_fault = !canonical[0] || (lookup_hit[0] && !g_uop.uop.store && !lookup_readable[0]);
+  assign c0_cause = page_cause;
+
+  always_comb begin
+    emit = '0;
+    emit_lines = '0;
+    emit_count = '0;
+    emit_allowed = g_valid && !g_skip && !squash && (g_state == GEN_LOOKUP)
+        && (g_uop.uop.store ? sq_free : 1'b1);
+    for (int unsigned k = 0; k < K; k++) begin
+      if (emit_allowed && candidate_ok[k] && (k == 0 || emit[0])
+          && (g_uop.uop.store || (tags_free > TAG_PTR_W'(k)))) begin
+        emit[k] = 1'b1;
+        emit_lines[candidate[k]] = 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < K; k++) emit_count += LINE_COUNT_W'(emit[k]);
+  end
+
+  assign tags_taken = g_uop.uop.store ? '0 : emit_count;
+  assign sq_taken   = g_uop.uop.store && emit[0];
+
+  // COMPLETION
+  logic                       finish;  // last line emitted or nothing to emit
+  logic                       completing;
+  logic   [        VLENB-1:0] fault_keep;
+  logic   [   LINE_BYTES-1:0] fault_line_bytes;
+  logic   [LINE_OFFSET_W-1:0] fault_line_first;
+  logic   [     REG_BYTE_W:0] fault_reg_byte;
+  logic   [         VL_W-1:0] fault_local;
+  logic   [         XLEN-1:0] fault_element_va;
+  logic   [         XLEN-1:0] fault_line_addr;
+  fault_t                     new_fault;
+
+  assign finish = g_valid && (g_skip || ((g_pending & ~emit_lines) == '0 && g_state == GEN_LOOKUP));
+  assign finish_fault = g_valid && (g_state == GEN_FAULT);
+  assign completing = (finish || finish_fault) && !report_busy && !squash;
+  assign g_done = completing;
+
+  // FAULTING ELEMENT
+  always_comb begin
+    fault_line_bytes = g_span[LINE_BYTES*g_fault_line+:LINE_BYTES];
+    fault_line_first = '0;
+    for (int o = LINE_BYTES - 1; o >= 0; o--) begin
+      if (fault_line_bytes[o]) fault_line_first = LINE_OFFSET_W'(o);
+    end
+    fault_reg_byte = (REG_BYTE_W + 1)'(LINE_BYTES * g_fault_line + fault_line_first)
+        - (REG_BYTE_W + 1)'(g_addr[LINE_OFFSET_W-1:0]);
+    fault_local = VL_W'(fault_reg_byte >> g_uop.uop.dst_eew);
+    fault_element_va = g_addr + (XLEN'(fault_local) << g_uop.uop.dst_eew);
+    fault_line_addr = {g_line_va[g_fault_line], {LINE_OFFSET_W{1'b0}}};
+    for (int unsigned j = 0; j < VLENB; j++) begin
+      fault_keep[j] = (VL_W'(j >> g_uop.uop.dst_eew) < fault_local);
+    end
+    new_fault.cause = g_fault_cause;
+    new_fault.element = g_uop.uop.elem_base + fault_local;
+    new_fault.tval = (fault_element_va > fault_line_addr) ? fault_element_va : fault_line_addr;
+    new_fault.trim = !g_uop.uop.store && (g_uop.uop.umop == UMOP_FOF) && (new_fault.element != '0);
+  end
+
+  // GENERATION STATE
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      g_valid <= 1'b0;
+      g_state <= GEN_LOOKUP;
+    end else begin
+      if (m_advance) begin
+        g_valid <= 1'b1;
+        g_state <= GEN_LOOKUP;
+      end else if (completing) begin
+        g_valid <= 1'b0;
+      end
+      if (g_valid && !completing) begin
+        unique case (g_state)
+          GEN_LOOKUP: begin
+            if (!g_skip && candidate_valid[0] && !emit[0]) begin
+              if (c0_fault) g_state <= GEN_FAULT;
+              else if (c0_miss) g_state <= GEN_MISS;
+            end
+          end
+          GEN_MISS: if (miss_ready) g_state <= GEN_WAIT;
+          GEN_WAIT: begin
+            if (answer_valid) begin
+              if (answer_fault != MMU_OK
+                  || (g_uop.uop.store ? !answer_writable : !answer_readable)) begin
+                g_state <= GEN_FAULT;
+              end else begin
+                g_state <= GEN_LOOKUP;
+              end
+            end
+          end
+          default:  ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_advance) begin
+      g_uop     <= m_uop;
+      g_addr    <= m_addr;
+      g_bytes   <= m_bytes;
+      g_span    <= m_span;
+      g_pending <= m_pending;
+      g_line_va <= m_line_va;
+      g_lines   <= '0;
+      g_skip    <= !m_uop.uop.first && (inst_stopped || finish_fault);
+    end else begin
+      g_pending <= g_pending & ~emit_lines;
+      g_lines   <= g_lines + emit_count;
+    end
+    if (g_state == GEN_LOOKUP) begin
+      g_fault_line  <= candidate[0];
+      g_fault_cause <= c0_cause;
+      miss_vpn      <= candidate_vpn[0];
+      miss_store    <= g_uop.uop.store;
+    end
+    if (g_state == GEN_WAIT) begin
+      g_fault_cause <= (answer_fault == MMU_ACCESS_FAULT) ? access_cause : page_cause;
+    end
+  end
+
+  assign miss_valid = g_valid && (g_state == GEN_MISS);
+
+  // INSTRUCTION FAULT STATE
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      inst_stopped <= 1'b0;
+      fault_block  <= 1'b0;
+    end else begin
+      if (m_advance && m_uop.uop.first) inst_stopped <= 1'b0;
+      if (completing && finish_fault) begin
+        inst_stopped <= 1'b1;
+        fault_block  <= 1'b1;
+      end
+      if (fault_reported) fault_block <= 1'b0;
+      if (completing && g_uop.uop.store && g_uop.uop.last) fault_block <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (completing && finish_fault) fault <= new_fault;
+  end
+
+  assign fault_record = fault;
+
+  // END OF A MICRO-OP
+  logic stopped_here;
+  assign stopped_here = finish_fault || g_skip;
+
+  assign end_valid = completing;
+  always_comb begin
+    end_info.store  = g_uop.uop.store;
+    end_info.offset = g_addr[LINE_OFFSET_W-1:0];
+    end_info.lines  = g_lines + emit_count;
+    end_info.report = !g_uop.uop.store && g_uop.uop.last && stopped_here;
+    end_info.count  = (UOP_IDX_W + 1)'(g_uop.uop.index) + 1'b1;
+    if (g_skip) end_info.bytes = '0;
+    else if (finish_fault) end_info.bytes = g_bytes & fault_keep;
+    else end_info.bytes = g_bytes;
+  end
+
+  // MEM_DONE FROM GENERATION
+  cause_e            report_cause;
+  logic   [VL_W-1:0] report_element;
+  logic   [XLEN-1:0] report_tval;
+
+  assign report_cause = finish_fault ? new_fault.cause : fault.cause;
+  assign report_element = finish_fault ? new_fault.element : fault.element;
+  assign report_tval = finish_fault ? new_fault.tval : fault.tval;
+
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      report_valid <= 1'b0;
+    end else begin
+      report_valid <= completing && (g_uop.uop.store || (g_uop.uop.last && !stopped_here));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (completing) begin
+      report.rob_idx <= g_uop.rob_idx;
+      report.count   <= g_uop.uop.store ? (UOP_IDX_W + 1)'(1) : (UOP_IDX_W + 1)'(g_uop.uop.index) + 1'b1;
+      report.fault <= g_uop.uop.store && stopped_here;
+      report.trim <= 1'b0;
+      report.cause <= report_cause;
+      report.vstart <= report_element;
+      report.tval <= report_tval;
+    end
+  end
+
+  // LINES INTO THE QUEUES
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      line_valid <= '0;
+    end else begin
+      line_valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < K; k++) begin
+      line[k].line <= LINE_ADDR_W'(
+          lookup_size[k] == PAGE_1G ? {lookup_ppn[k][PPN_W-1:2*9],
+                                        g_line_va[candidate[k]][2*9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
+          lookup_size[k] == PAGE_2M ? {lookup_ppn[k][PPN_W-1:9],
+                                        g_line_va[candidate[k]][9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
+                                       {lookup_ppn[k],
+                                        g_line_va[candidate[k]][PAGE_OFFSET_W-LINE_OFFSET_W-1:0]});
+      line[k].bytes <= g_span[LINE_BYTES*candidate[k]+:LINE_BYTES];
+      line[k].index <= candidate[k];
+      line_tag[k] <= tag_tail + LOAD_TAG_W'(k);
+    end
+    line_store <= g_uop.uop.store;
+  end
+
+  // BUSY REGISTERS
+  always_comb begin
+    busy_regs = '0;
+    if (e_valid) begin
+      if (e_uop.uop.mask_valid) busy_regs[e_uop.pmask] = 1'b1;
+      if (e_uop.uop.store) busy_regs[e_uop.psrc3] = 1'b1;
+      else begin
+        busy_regs[e_uop.pdst] = 1'b1;
+        busy_regs[e_uop.pold] = 1'b1;
+      end
+    end
+    if (m_valid) begin
+      if (m_uop.uop.store) busy_regs[m_uop.psrc3] = 1'b1;
+      else begin
+        busy_regs[m_uop.pdst] = 1'b1;
+        busy_regs[m_uop.pold] = 1'b1;
+      end
+    end
+  end
+
+  assign loads_held = (e_valid && !e_uop.uop.store) || (m_valid && !m_uop.uop.store)
+      || (g_valid && !g_uop.uop.store);
+  assign stores_held = (e_valid && e_uop.uop.store) || (m_valid && m_uop.uop.store)
+      || (g_valid && g_uop.uop.store);
+
+endmodule

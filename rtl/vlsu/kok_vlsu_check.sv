@@ -1,0 +1,187 @@
+// Port handshake, translation and load tag assertions of the load-store unit.
+module kok_vlsu_check
+  import kok_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic squash,
+
+    input logic mem_uop_valid,
+    input logic mem_uop_ready,
+
+    input logic              rd_valid,
+    input logic              rd_ready,
+    input logic [PREG_W-1:0] rd_preg,
+    input logic              rd_beat,
+
+    input logic                  wr_valid,
+    input logic                  wr_ready,
+    input logic [    PREG_W-1:0] wr_preg,
+    input logic                  wr_beat,
+    input logic [      DLEN-1:0] wr_data,
+    input logic [DLEN_BYTES-1:0] wr_strb,
+
+    input logic                   ld_valid,
+    input logic                   ld_ready,
+    input logic [LINE_ADDR_W-1:0] ld_line,
+    input logic [ LOAD_TAG_W-1:0] ld_tag,
+    input logic                   rsp_valid,
+    input logic [ LOAD_TAG_W-1:0] rsp_tag,
+
+    input logic                   st_valid,
+    input logic                   st_ready,
+    input logic [LINE_ADDR_W-1:0] st_line,
+    input logic [  LINE_BITS-1:0] st_data,
+    input logic [ LINE_BYTES-1:0] st_strb,
+
+    input logic             mmu_req_valid,
+    input logic             mmu_req_ready,
+    input logic [VPN_W-1:0] mmu_req_vpn,
+    input logic             mmu_req_store,
+    input logic             mmu_resp_valid,
+    input logic             mmu_flush_valid,
+    input logic             mmu_flush_ready,
+
+    input logic vlsu_idle,
+    input logic loads_pending,
+    input logic stores_pending
+);
+
+  logic                 squash_q;
+  logic                 mmu_outstanding;
+  logic [LOAD_TAGS-1:0] tags_out;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      squash_q        <= 1'b0;
+      mmu_outstanding <= 1'b0;
+      tags_out        <= '0;
+    end else begin
+      squash_q <= squash;
+      if (mmu_req_valid && mmu_req_ready) mmu_outstanding <= 1'b1;
+      else if (mmu_resp_valid) mmu_outstanding <= 1'b0;
+      if (ld_valid && ld_ready) tags_out[ld_tag] <= 1'b1;
+      if (rsp_valid) tags_out[rsp_tag] <= 1'b0;
+    end
+  end
+
+  // NO TRANSFER IN RESET
+  a_no_uop_in_reset :
+  assert property (@(posedge clk) rst |-> !mem_uop_ready);
+
+  // HANDSHAKE STABILITY
+  // Requests may be withdrawn only around a squash.
+  a_uop_held :
+  assert property (@(posedge clk) disable iff (rst || squash)
+      mem_uop_valid && !mem_uop_ready |=> mem_uop_valid);
+
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (rst || squash || squash_q)
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_preg
+  ) && $stable(
+      rd_beat
+  ));
+
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (rst) wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_preg
+  ) && $stable(
+      wr_beat
+  ) && $stable(
+      wr_data
+  ) && $stable(
+      wr_strb
+  ));
+
+  a_load_request_stable :
+  assert property (@(posedge clk) disable iff (rst || squash || squash_q)
+      ld_valid && !ld_ready |=> ld_valid && $stable(
+      ld_line
+  ) && $stable(
+      ld_tag
+  ));
+
+  a_store_write_stable :
+  assert property (@(posedge clk) disable iff (rst) st_valid && !st_ready |=> st_valid && $stable(
+      st_line
+  ) && $stable(
+      st_data
+  ) && $stable(
+      st_strb
+  ));
+
+  a_mmu_request_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      mmu_req_valid && !mmu_req_ready |=> mmu_req_valid && $stable(
+      mmu_req_vpn
+  ) && $stable(
+      mmu_req_store
+  ));
+
+  // TRANSLATION
+  a_one_mmu_request :
+  assert property (@(posedge clk) disable iff (rst) mmu_req_valid |-> !mmu_outstanding);
+
+  a_mmu_response_expected :
+  assert property (@(posedge clk) disable iff (rst) mmu_resp_valid |-> mmu_outstanding);
+
+  a_no_flush_in_translation :
+  assert property (@(posedge clk) disable iff (rst)
+      mmu_flush_valid && mmu_flush_ready |-> !mmu_outstanding && !mmu_req_valid);
+
+  // LOAD TAGS
+  a_tag_not_reused :
+  assert property (@(posedge clk) disable iff (rst) ld_valid && ld_ready |-> !tags_out[ld_tag]);
+
+  a_response_has_request :
+  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> tags_out[rsp_tag]);
+
+  a_store_has_bytes :
+  assert property (@(posedge clk) disable iff (rst) st_valid |-> st_strb != '0);
+
+  // STATUS
+  a_idle_means_nothing_pending :
+  assert property (@(posedge clk) disable iff (rst)
+      vlsu_idle |-> !loads_pending && !stores_pending && tags_out == '0);
+
+endmodule
+
+bind kok_vlsu kok_vlsu_check u_vlsu_check (
+    .clk            (clk),
+    .rst            (rst),
+    .squash         (ctrl.squash),
+    .mem_uop_valid  (mem_uop.valid),
+    .mem_uop_ready  (mem_uop.ready),
+    .rd_valid       (vrf.rd_valid),
+    .rd_ready       (vrf.rd_ready),
+    .rd_preg        (vrf.rd_preg),
+    .rd_beat        (vrf.rd_beat),
+    .wr_valid       (vrf.wr_valid),
+    .wr_ready       (vrf.wr_ready),
+    .wr_preg        (vrf.wr_preg),
+    .wr_beat        (vrf.wr_beat),
+    .wr_data        (vrf.wr_data),
+    .wr_strb        (vrf.wr_strb),
+    .ld_valid       (lbuf.ld_valid),
+    .ld_ready       (lbuf.ld_ready),
+    .ld_line        (lbuf.ld_line),
+    .ld_tag         (lbuf.ld_tag),
+    .rsp_valid      (lbuf.rsp_valid),
+    .rsp_tag        (lbuf.rsp_tag),
+    .st_valid       (lbuf.st_valid),
+    .st_ready       (lbuf.st_ready),
+    .st_line        (lbuf.st_line),
+    .st_data        (lbuf.st_data),
+    .st_strb        (lbuf.st_strb),
+    .mmu_req_valid  (mmu_req_valid),
+    .mmu_req_ready  (mmu_req_ready),
+    .mmu_req_vpn    (mmu_req_vpn),
+    .mmu_req_store  (mmu_req_store),
+    .mmu_resp_valid (mmu_resp_valid),
+    .mmu_flush_valid(mmu_flush_valid),
+    .mmu_flush_ready(mmu_flush_ready),
+    .vlsu_idle      (ctrl.vlsu_idle),
+    .loads_pending  (status_loads_pending),
+    .stores_pending (status_stores_pending)
+);

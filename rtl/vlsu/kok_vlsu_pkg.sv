@@ -1,0 +1,89 @@
+// Sizes and records shared by the load-store unit blocks.
+package kok_vlsu_pkg;
+
+  import kok_pkg::*;
+
+  // SIZES
+  localparam int unsigned UOP_LINES = (VLENB + LINE_BYTES - 1) / LINE_BYTES + 1;  // lines one register can span
+  localparam int unsigned LINE_IDX_W = $clog2(UOP_LINES);
+  localparam int unsigned LINE_COUNT_W = $clog2(UOP_LINES + 1);
+  localparam int unsigned SPAN_BYTES = UOP_LINES * LINE_BYTES;
+  localparam int unsigned REG_BYTE_W = $clog2(VLENB + 1);
+  localparam int unsigned LMQ_DEPTH = LOAD_TAGS / 2;
+  // enough micro-ops on the small build to overflow the store filter
+  localparam int unsigned SMQ_DEPTH = (STORE_QUEUE / 8 > 16) ? STORE_QUEUE / 8 : 16;
+  localparam int unsigned LMQ_IDX_W = $clog2(LMQ_DEPTH);
+  localparam int unsigned SMQ_IDX_W = $clog2(SMQ_DEPTH);
+  localparam int unsigned SQ_IDX_W = $clog2(STORE_QUEUE);
+  localparam int unsigned SQ_PTR_W = SQ_IDX_W + 1;  // index with wrap bit
+  localparam int unsigned TAG_PTR_W = LOAD_TAG_W + 1;
+  localparam int unsigned FILTER_IDX_W = $clog2(STORE_FILTER);
+  localparam int unsigned COMMIT_RING = ROB_ENTRIES;
+
+  // VRF READ CLIENTS
+  typedef enum logic [1:0] {
+    READ_NONE  = 2'd0,
+    READ_MASK  = 2'd1,
+    READ_COPY  = 2'd2,
+    READ_DRAIN = 2'd3
+  } read_client_e;
+
+  // RECORDS
+  // one translated line of the micro-op in generation
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BYTES-1:0]  bytes;  // active bytes, line order
+    logic [LINE_IDX_W-1:0]  index;  // line within the micro-op
+  } gen_line_t;
+
+  // micro-op entering generation
+  typedef struct packed {
+    logic                 store;
+    logic [PREG_W-1:0]    pdst;
+    logic [PREG_W-1:0]    pold;
+    logic [PREG_W-1:0]    pdata;
+    logic [ROB_IDX_W-1:0] rob_idx;
+  } gen_start_t;
+
+  // micro-op leaving generation
+  typedef struct packed {
+    logic                     store;
+    logic [VLENB-1:0]         bytes;   // register bytes to take from memory
+    logic [LINE_OFFSET_W-1:0] offset;  // line offset of register byte 0
+    logic [LINE_COUNT_W-1:0]  lines;   // line requests made
+    logic                     report;  // last micro-op of a stopped load
+    logic [UOP_IDX_W:0]       count;   // micro-ops of the instruction
+  } gen_end_t;
+
+  typedef struct packed {
+    logic            trim;
+    cause_e          cause;
+    logic [VL_W-1:0] element;
+    logic [XLEN-1:0] tval;
+  } fault_t;
+
+  // HELPERS
+  // beat b of a register holds bytes [16l + 8b, +8) of every lane l
+  function automatic logic [DLEN_BYTES-1:0] beat_strobes(logic [VLENB-1:0] bytes, logic beat);
+    logic [DLEN_BYTES-1:0] strobes;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      strobes[8*l+:8] = bytes[LANE_REG_BYTES*l+8*beat+:8];
+    end
+    return strobes;
+  endfunction
+
+  function automatic logic [DLEN-1:0] beat_data(logic [8*VLENB-1:0] image, logic beat);
+    logic [DLEN-1:0] data;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      data[64*l+:64] = image[8*(LANE_REG_BYTES*l+8*beat)+:64];
+    end
+    return data;
+  endfunction
+
+  // ring distance with wrap bit, (a - b) modulo twice the depth
+  function automatic logic [SQ_PTR_W-1:0] sq_distance(logic [SQ_PTR_W-1:0] a,
+                                                      logic [SQ_PTR_W-1:0] b);
+    return a - b;
+  endfunction
+
+endpackage

@@ -1,0 +1,450 @@
+// Store address queue, store filter and in-order drain of committed stores.
+module kok_vlsu_stq
+  import kok_pkg::*;
+  import kok_vlsu_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic squash,
+
+    // GENERATION EVENTS
+    input  logic                          start_valid,
+    // the destination and report fields belong to loads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gen_start_t                    start,
+    input  logic                          end_valid,
+    input  gen_end_t                      end_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          sq_taken,
+    input  logic                          line_valid,
+    input  gen_line_t                     line,
+    input  logic                          line_store,
+    output logic                          room,
+    output logic                          sq_free,
+    input  logic       [             1:0] stores_committed,
+    input  logic       [   TAG_PTR_W-1:0] tag_tail_ptr,
+    input  logic       [LINE_COUNT_W-1:0] tags_taken,
+
+    // LOAD ORDER
+    input logic [TAG_PTR_W-1:0] load_send_ptr,
+
+    // FILTER PROBES FROM LOADS
+    input  logic [LINE_ADDR_W-1:0] probe_line [UNIT_LINES_PER_CYCLE],
+    input  logic [ LINE_BYTES-1:0] probe_bytes[UNIT_LINES_PER_CYCLE],
+    output logic                   probe_wait [UNIT_LINES_PER_CYCLE],
+    output logic [   SQ_PTR_W-1:0] probe_store[UNIT_LINES_PER_CYCLE],
+    output logic [   SQ_PTR_W-1:0] retire_ptr,
+    output logic [   SQ_PTR_W-1:0] tail_ptr,
+
+    // REGISTER FILE
+    input  logic [PHYS_REGS-1:0] written,
+    output logic                 drain_rd_valid,
+    input  logic                 drain_rd_ready,
+    output logic [   PREG_W-1:0] drain_rd_preg,
+    output logic                 drain_rd_beat,
+    input  logic                 drain_data_valid,
+    input  logic                 drain_data_beat,
+    input  logic [     DLEN-1:0] drain_data,
+
+    // LINE BUFFER
+    output logic                   st_valid,
+    input  logic                   st_ready,
+    output logic [LINE_ADDR_W-1:0] st_line,
+    output logic [  LINE_BITS-1:0] st_data,
+    output logic [ LINE_BYTES-1:0] st_strb,
+    input  logic                   ack_valid,
+
+    output logic [PHYS_REGS-1:0] busy_regs,
+    output logic                 empty
+);
+
+  localparam int unsigned PTR_W = SMQ_IDX_W + 1;
+  localparam int unsigned K = UNIT_LINES_PER_CYCLE;
+
+  // STORE MICRO-OP QUEUE
+  logic [PTR_W-1:0] head;
+  logic [PTR_W-1:0] tail;
+  logic [PTR_W-1:0] commit_ptr;
+  logic [PTR_W-1:0] fetch_ptr;  // next to read its data register
+
+  logic [SMQ_DEPTH-1:0] gen_done;
+  logic [PREG_W-1:0] pdata[SMQ_DEPTH];
+  logic [SQ_PTR_W-1:0] first_sq[SMQ_DEPTH];
+  logic [LINE_COUNT_W-1:0] lines[SMQ_DEPTH];
+  logic [VLENB-1:0] bytes[SMQ_DEPTH];
+  logic [LINE_OFFSET_W-1:0] offset[SMQ_DEPTH];
+  logic [TAG_PTR_W-1:0] load_mark[SMQ_DEPTH];  // load tags taken before this store
+
+  logic [SMQ_IDX_W-1:0] tail_idx;
+  logic [SMQ_IDX_W-1:0] last_idx;
+  logic [PTR_W-1:0] commit_next;
+
+  assign tail_idx = tail[SMQ_IDX_W-1:0];
+  assign last_idx = tail_idx - 1'b1;
+  assign room = (tail - head) < PTR_W'(SMQ_DEPTH);
+  assign commit_next = commit_ptr + PTR_W'(stores_committed);
+
+  // STORE ADDRESS QUEUE
+  logic [SQ_PTR_W-1:0] sq_tail;  // allocated
+  logic [SQ_PTR_W-1:0] sq_push;  // written
+  logic [SQ_PTR_W-1:0] sq_drain;  // next to send or skip
+  logic [SQ_PTR_W-1:0] sq_retire;  // next to acknowledge
+  logic [STORE_QUEUE-1:0] needs_ack;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_IDX_W-1:0]  index;
+  } sq_entry_t;
+
+  sq_entry_t sq_rd_data;
+  logic sq_rd_en;
+  logic [SQ_IDX_W-1:0] sq_rd_addr;
+  logic push;
+
+  sq_entry_t sq_wr_data;
+
+  assign push = line_valid && line_store && !squash;
+  assign sq_wr_data.line = line.line;
+  assign sq_wr_data.index = line.index;
+  assign sq_free = (sq_tail - sq_retire) < SQ_PTR_W'(STORE_QUEUE);
+  assign retire_ptr = sq_retire;
+  assign tail_ptr = sq_tail;
+
+  kok_ram_1r1w #(
+      .WIDTH($bits(sq_entry_t)),
+      .DEPTH(STORE_QUEUE)
+  ) u_addresses (
+      .clk    (clk),
+      .rd_en  (sq_rd_en),
+      .rd_addr(sq_rd_addr),
+      .rd_data(sq_rd_data),
+      .wr_en  (push),
+      .wr_addr(sq_push[SQ_IDX_W-1:0]),
+      .wr_data(sq_wr_data)
+  );
+
+  // STORE FILTER
+  logic [STORE_FILTER-1:0] f_valid;
+  logic [LINE_ADDR_W-1:0] f_line[STORE_FILTER];
+  logic [LINE_BYTES-1:0] f_bytes[STORE_FILTER];
+  logic [SQ_PTR_W-1:0] f_last[STORE_FILTER];  // youngest undrained store to the line
+  logic barrier_valid;  // a store line that found the filter full
+  logic [SQ_PTR_W-1:0] barrier;
+
+  logic push_match;
+  logic [FILTER_IDX_W-1:0] push_match_idx;
+  logic push_free;
+  logic [FILTER_IDX_W-1:0] push_free_idx;
+
+  always_comb begin
+    push_match = 1'b0;
+    push_match_idx = '0;
+    push_free = 1'b0;
+    push_free_idx = '0;
+    for (int unsigned f = 0; f < STORE_FILTER; f++) begin
+      if (f_valid[f] && f_line[f] == line.line) begin
+        push_match = 1'b1;
+        push_match_idx = FILTER_IDX_W'(f);
+      end
+    end
+    for (int f = STORE_FILTER - 1; f >= 0; f--) begin
+      if (!f_valid[f]) begin
+        push_free = 1'b1;
+        push_free_idx = FILTER_IDX_W'(f);
+      end
+    end
+  end
+
+  // A load waits for the youngest older store it overlaps. Stores are
+  // acknowledged in order, so every older overlapping store is done by then.
+  always_comb begin
+    for (int unsigned k = 0; k < K; k++) begin
+      probe_wait[k]  = 1'b0;
+      probe_store[k] = '0;
+      for (int unsigned f = 0; f < STORE_FILTER; f++) begin
+        if (f_valid[f] && f_line[f] == probe_line[k] && (f_bytes[f] & probe_bytes[k]) != '0) begin
+          probe_wait[k]  = 1'b1;
+          probe_store[k] = f_last[f];
+        end
+      end
+      if (barrier_valid && (!probe_wait[k]
+          || (barrier - sq_retire) > (probe_store[k] - sq_retire))) begin
+        probe_wait[k]  = 1'b1;
+        probe_store[k] = barrier;
+      end
+    end
+  end
+
+  // DRAIN DATA READ
+  logic [SMQ_IDX_W-1:0] fetch_idx;
+  logic fetch_entry;
+  logic fetch_beat;
+  logic [1:0] fetch_got;
+  logic fetch_busy;  // reads issued for the image
+  logic [DLEN-1:0] fetch_data[BEATS];
+  logic [SMQ_IDX_W-1:0] image_idx;
+  logic fetch_complete;
+  logic send_load;
+
+  assign fetch_idx = fetch_ptr[SMQ_IDX_W-1:0];
+  assign fetch_entry = (fetch_ptr != commit_ptr) && gen_done[fetch_idx];
+  assign drain_rd_valid = fetch_entry && !fetch_busy && written[pdata[fetch_idx]]
+      && (lines[fetch_idx] != '0);
+  assign drain_rd_preg = pdata[fetch_idx];
+  assign drain_rd_beat = fetch_beat;
+  assign fetch_complete = fetch_busy && (fetch_got == 2'b11);
+
+  // SEND STAGE
+  logic s_valid;
+  logic [SMQ_IDX_W-1:0] s_idx;
+  logic [8*SPAN_BYTES-1:0] s_data;
+  logic [SPAN_BYTES-1:0] s_strb;
+  logic [LINE_COUNT_W-1:0] s_left;  // address entries not yet read
+  logic s_entry_valid;  // sq_rd_data holds the current entry
+  logic s_order_ok;
+  logic [LINE_BYTES-1:0] s_line_strb;
+  logic s_skip;
+  logic s_fire;
+  logic s_next;
+  logic s_done;
+  logic skip_empty;
+
+  // an entry with no lines reads no data and passes straight to the send stage
+  assign skip_empty = fetch_entry && !fetch_busy && (lines[fetch_idx] == '0)
+      && (!s_valid || s_done);
+
+  assign send_load = fetch_complete && (!s_valid || s_done);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fetch_beat <= 1'b0;
+      fetch_got  <= '0;
+      fetch_busy <= 1'b0;
+    end else begin
+      if (drain_rd_valid && drain_rd_ready) begin
+        fetch_beat <= !fetch_beat;
+        if (fetch_beat) fetch_busy <= 1'b1;
+      end
+      if (drain_data_valid) fetch_got[drain_data_beat] <= 1'b1;
+      if (send_load) begin
+        fetch_busy <= 1'b0;
+        fetch_got  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_data_valid) fetch_data[drain_data_beat] <= drain_data;
+    if (drain_rd_valid && drain_rd_ready && fetch_beat) image_idx <= fetch_idx;
+  end
+
+  // ALIGN THE REGISTER TO ITS LINES
+  logic [8*VLENB-1:0] fetch_image;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned b = 0; b < BEATS; b++) begin
+        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = fetch_data[b][64*l+:64];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_load) begin
+      s_idx  <= image_idx;
+      s_data <= (8 * SPAN_BYTES)'(fetch_image) << (8 * offset[image_idx]);
+      s_strb <= SPAN_BYTES'(bytes[image_idx]) << offset[image_idx];
+    end else if (skip_empty) begin
+      s_idx <= fetch_idx;
+    end
+  end
+
+  // SEND
+  assign s_order_ok = (tag_tail_ptr - load_send_ptr) <= (tag_tail_ptr - load_mark[s_idx]);
+  assign s_line_strb = s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
+  assign st_valid = !rst && s_valid && s_entry_valid && s_order_ok && (s_line_strb != '0);
+  assign st_line = sq_rd_data.line;
+  assign st_data = s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
+  assign st_strb = s_line_strb;
+  assign s_skip = s_valid && s_entry_valid && (s_line_strb == '0);
+  assign s_fire = st_valid && st_ready;
+  assign s_next = s_fire || s_skip;
+  assign s_done = s_valid && s_left == '0 && (!s_entry_valid || s_next);
+  assign sq_rd_en = (send_load && lines[image_idx] != '0) || (s_valid && s_next && s_left != '0);
+  assign sq_rd_addr = sq_drain[SQ_IDX_W-1:0] + SQ_IDX_W'(s_entry_valid);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s_valid       <= 1'b0;
+      s_entry_valid <= 1'b0;
+      s_left        <= '0;
+    end else begin
+      if (s_done) s_valid <= 1'b0;
+      if (s_next) s_entry_valid <= 1'b0;
+      if (sq_rd_en) begin
+        s_entry_valid <= 1'b1;
+        s_left        <= s_left - 1'b1;
+      end
+      if (send_load) begin
+        s_valid <= 1'b1;
+        s_left  <= lines[image_idx] - 1'b1;
+      end
+      if (skip_empty) begin
+        s_valid <= 1'b1;
+        s_left  <= '0;
+      end
+    end
+  end
+
+  // ACKNOWLEDGEMENTS
+  logic [SQ_PTR_W-1:0] ack_credit;
+  logic retire;
+  logic retire_acked;
+
+  assign retire = (sq_retire != sq_drain)
+      && (!needs_ack[sq_retire[SQ_IDX_W-1:0]] || ack_credit != '0 || ack_valid);
+  assign retire_acked = retire && needs_ack[sq_retire[SQ_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_credit <= '0;
+    end else begin
+      ack_credit <= ack_credit + SQ_PTR_W'(ack_valid) - SQ_PTR_W'(retire_acked);
+    end
+  end
+
+  // QUEUE CONTROL
+  logic [SQ_PTR_W-1:0] squash_tail;
+
+  always_comb begin
+    squash_tail = sq_tail;
+    if (commit_next != tail) squash_tail = first_sq[commit_next[SMQ_IDX_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head       <= '0;
+      tail       <= '0;
+      commit_ptr <= '0;
+      fetch_ptr  <= '0;
+      gen_done   <= '0;
+      sq_tail    <= '0;
+      sq_push    <= '0;
+      sq_drain   <= '0;
+      sq_retire  <= '0;
+    end else begin
+      commit_ptr <= commit_next;
+      if (start_valid && start.store) begin
+        tail               <= tail + 1'b1;
+        gen_done[tail_idx] <= 1'b0;
+      end
+      if (end_valid && end_info.store) gen_done[last_idx] <= 1'b1;
+      if (sq_taken) sq_tail <= sq_tail + 1'b1;
+      if (push) sq_push <= sq_push + 1'b1;
+      if (s_next) begin
+        sq_drain <= sq_drain + 1'b1;
+        needs_ack[sq_drain[SQ_IDX_W-1:0]] <= s_fire;
+      end
+      if (retire) sq_retire <= sq_retire + 1'b1;
+      if ((drain_rd_valid && drain_rd_ready && fetch_beat) || skip_empty) begin
+        fetch_ptr <= fetch_ptr + 1'b1;
+      end
+      if (s_done) head <= head + 1'b1;
+      if (squash) begin
+        tail    <= commit_next;
+        sq_tail <= squash_tail;
+        sq_push <= squash_tail;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid && start.store) begin
+      pdata[tail_idx]     <= start.pdata;
+      first_sq[tail_idx]  <= sq_tail + SQ_PTR_W'(sq_taken);
+      load_mark[tail_idx] <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
+    end
+    if (end_valid && end_info.store) begin
+      lines[last_idx]  <= end_info.lines;
+      bytes[last_idx]  <= end_info.bytes;
+      offset[last_idx] <= end_info.offset;
+    end
+  end
+
+  // FILTER CONTROL
+  logic [SQ_PTR_W-1:0] squash_span;
+
+  assign squash_span = squash_tail - sq_retire;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      f_valid       <= '0;
+      barrier_valid <= 1'b0;
+    end else begin
+      for (int unsigned f = 0; f < STORE_FILTER; f++) begin
+        if (retire && f_last[f] == sq_retire) f_valid[f] <= 1'b0;
+      end
+      if (retire && barrier == sq_retire) barrier_valid <= 1'b0;
+
+      if (push) begin
+        if (push_match) begin
+          f_valid[push_match_idx] <= 1'b1;
+        end else if (push_free) begin
+          f_valid[push_free_idx] <= 1'b1;
+        end else begin
+          barrier_valid <= 1'b1;
+        end
+      end
+
+      // Entries whose youngest store was squashed fall back to the youngest
+      // surviving store, which is conservative but never loses an older one.
+      if (squash) begin
+        for (int unsigned f = 0; f < STORE_FILTER; f++) begin
+          if (f_valid[f] && (f_last[f] - sq_retire) >= squash_span) begin
+            if (squash_span == '0) f_valid[f] <= 1'b0;
+          end
+        end
+        if (barrier_valid && (barrier - sq_retire) >= squash_span && squash_span == '0) begin
+          barrier_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      if (push_match) begin
+        f_bytes[push_match_idx] <= f_bytes[push_match_idx] | line.bytes;
+        f_last[push_match_idx]  <= sq_push;
+      end else if (push_free) begin
+        f_line[push_free_idx]  <= line.line;
+        f_bytes[push_free_idx] <= line.bytes;
+        f_last[push_free_idx]  <= sq_push;
+      end else begin
+        barrier <= sq_push;
+      end
+    end
+    if (squash) begin
+      for (int unsigned f = 0; f < STORE_FILTER; f++) begin
+        if ((f_last[f] - sq_retire) >= squash_span && squash_span != '0) begin
+          f_last[f] <= squash_tail - 1'b1;
+        end
+      end
+      if ((barrier - sq_retire) >= squash_span && squash_span != '0) barrier <= squash_tail - 1'b1;
+    end
+  end
+
+  // BUSY REGISTERS
+  always_comb begin
+    busy_regs = '0;
+    for (int unsigned e = 0; e < SMQ_DEPTH; e++) begin
+      if ((SMQ_IDX_W'(e) - head[SMQ_IDX_W-1:0]) < SMQ_IDX_W'(tail - head)
+          || (tail - head) == PTR_W'(SMQ_DEPTH)) begin
+        busy_regs[pdata[e]] = 1'b1;
+      end
+    end
+  end
+
+  assign empty = (head == tail) && (sq_retire == sq_tail);
+
+endmodule
