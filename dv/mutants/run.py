@@ -126,6 +126,8 @@ def main():
     if to_run:
         print(f"mutants: copying the repository to {work}")
         copy_repository(root, work)
+        # Some testbench rules expect the build folder to exist already.
+        (work / "build" / args.build).mkdir(parents=True, exist_ok=True)
         logs.mkdir(parents=True, exist_ok=True)
 
         clean_parse, parse_log = parses(work, args.build)

@@ -883,6 +883,7 @@ module kok_exec_tb;
     end
     @(negedge clk);
     vrf.rd_valid = 1'b0;
+    vrf.done_valid = 1'b0;
     repeat (4) begin
       observe();
       @(negedge clk);
