@@ -50,6 +50,13 @@ test:
 mutants:
 	+@MAKE='$(MAKE)' python3 dv/mutants/run.py --build $(BUILD) --seed $(SEED)
 
+# MODEL CHECKING
+# Rumur models of the ordering rules, each with its deliberate test bugs.
+# They run outside CI.
+.PHONY: model
+model:
+	python3 dv/murphi/run.py $(BUILD_DIR)/model
+
 # SYNTHESIS
 # The OpenROAD flow synthesizes the build from syn/config.mk into
 # build/$(BUILD)/syn, and OpenSTA times the netlist at the slow corner.

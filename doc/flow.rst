@@ -36,6 +36,17 @@ Targets
      - a surviving or timed-out mutant, a catching test that fails without
        a mutant, no joined row, more than two waivers, or a waiver without
        its reason
+   * - ``model``
+     - the Rumur models in ``dv/murphi``, generated, compiled with
+       ``-O2 -mcx16`` and run, then each deliberate test bug listed in
+       ``dv/murphi/run.py`` on a copy of its model
+     - a property that fails on a model, a deliberate bug that is not caught,
+       or a run past five minutes
+   * - ``synth``
+     - the OpenROAD flow's synthesis of the build at ASAP7 and OpenSTA at
+       450 MHz, with a per-unit report (see Synthesis below)
+     - a failed synthesis or a missing report section. Negative slack is
+       printed as a list of failing paths
 
 CI runs ``make -k lint test elab`` for both builds from ``.ci/run``, which
 first installs the RISC-V toolchain, ``dtc``, Rumur and the ``spike`` Python
