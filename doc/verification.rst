@@ -93,7 +93,7 @@ Checks
 
 Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles into every build with ``KOK_SIM_BACKDOOR`` defined. It is bound into ``kok_vpu`` and reads each architectural register through the rename map from the lane banks. A build in which the scope ``TOP.kok_vpu.u_backdoor`` is missing fails at the first comparison.
 
-A response can arrive before the instruction has written its registers, and ``status_busy`` does not cover those writes. When the registers differ from the model at an idle point, the harness therefore dispatches nothing and reads them again every cycle, and reports the difference only if it is still there after 256 cycles. ``--stats`` shows how many comparisons needed this and the longest wait. We checked on a copy of the harness that a wrong expected byte in one register is reported, in step mode after the fourth instruction and in stream mode at the end of the log, and that ``status_stores_pending`` read as always low is reported by the pending flag check in ``mem_order``.
+A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles. We checked on a copy of the harness that a wrong expected byte in one register is reported, in step mode after the fourth instruction and in stream mode at the end of the log, and that ``status_stores_pending`` read as always low is reported by the pending flag check in ``mem_order``.
 
 Simulation time is the cycle number, so an assertion message of the design names the cycle. The first failed assertion ends the run with ``kok_sim: FAIL`` at that cycle. With ``+verilator+error+limit+N`` the run goes on past the first N-1 failed assertions, which is useful for seeing whether a failed assertion also corrupts data.
 
@@ -318,44 +318,4 @@ These were run on the model and the test programs alone, without RTL:
    * - ``make tests-replay BUILD=small``
      - 19 programs, no mismatch against Spike
 
-We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and ``--seed 1``, in the same way as ``make test`` runs them. ``make test`` itself was not run. Every line fails at cycle 8, because ``inval_ready`` is high in the first cycle after reset while the registers are still being zeroed (``dispatch_ready`` rises at cycle 40). We ran every line again with ``--keep-going`` to see the checks after that one, and with ``+verilator+error+limit+1000000`` for the random programs, to see whether a failed assertion also corrupts data. The table uses these marks:
-
-- R: the reset check above fails, and every other check passes.
-- A: the issue checker assertion ``a_not_ready_early`` fails, first at the cycle given.
-- D: the memory compared at an idle point differs from the model and Spike.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Large
-     - Small
-   * - ``sew_lmul``, ``arith_ops``, ``mem_order``, ``scalar_move``, ``illegal``, ``page_fault``, ``access_fault``, ``unimplemented``, ``misaligned``, ``stream`` and ``axi_errors``, every line
-     - R
-     - R
-   * - ``rand_1``
-     - R, A (1285)
-     - R, A (1353)
-   * - ``rand_2 --l2-latency 40 --backpressure 0.2``
-     - R, A (999)
-     - R, A (658), D
-   * - ``rand_3 --mode step``
-     - R
-     - R
-   * - ``rand_4 --backpressure 0.5``
-     - R
-     - R, A (875), D
-   * - ``rand_5``
-     - R, A (1671)
-     - R, A (3022)
-   * - ``rand_6 --l2-latency 40 --backpressure 0.2``
-     - R, A (1861)
-     - R, A (2187)
-   * - ``rand_7 --mode step``
-     - R
-     - R
-   * - ``rand_8 --l2-latency 40``
-     - R, A (1193)
-     - R, A (1268)
-
-Seeds 2 and 3 give the same picture on both builds. Assertion A fails in every random program run in stream mode, except ``rand_4`` and seed 2 of ``rand_8`` on the large build, and never in step mode. Data differs in ``rand_5`` seed 3 on the large build and in ``rand_4`` seed 3 on the small build as well. With ``--mode step`` and seed 1, every random program passes every check apart from R on both builds. With ``--keep-going`` the whole list took 54 seconds on the large build and 8 seconds on the small one, where the random programs stop at their first failed assertion.
+We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. The earlier runs found three faults of the RTL, each now fixed and covered by these programs: ``inval_ready`` high during register zeroing, a loaded register freed one cycle before the issue unit had marked it written (which the issue checker assertion ``a_not_ready_early`` caught in the random programs, together with stores of wrong data), and completions of squashed micro-ops that could reach a new reorder buffer entry after a squash.

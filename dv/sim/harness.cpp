@@ -35,7 +35,7 @@ constexpr unsigned kMmuLatencyMax = 8;
 constexpr unsigned kWrongPathMax = 2;
 constexpr unsigned kWrongPathLookahead = 256;
 constexpr uint64_t kStallLimit = 200000;  // cycles without a response while one is owed
-constexpr uint64_t kSettleLimit = 256;    // cycles for register writes to land after the unit goes idle
+constexpr uint64_t kSettleLimit = 0;      // status_busy covers register writes, so none may land later
 
 enum CounterIndex {
   CNT_CYCLES = 0,
@@ -871,7 +871,7 @@ bool Harness::compare_idle_state(const char* why) {
   if (!mismatch.empty()) {
     if (settle_since_ == UINT64_MAX) settle_since_ = cycle_;
     if (cycle_ - settle_since_ < kSettleLimit) return false;
-    fail(mismatch + " (still after " + std::to_string(kSettleLimit) + " idle cycles)");
+    fail(mismatch + " (at an idle point)");
     settle_since_ = UINT64_MAX;
     return true;
   }
