@@ -20,9 +20,14 @@ CHECK_LIST := rtl/checks.f
 # rather than skipping the top-level tests.
 UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
 UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MAKEFILES))
+# Testbench models are compiled without optimisation, because their C++
+# builds take far longer than their runs.
+TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 include $(UNIT_MAKEFILES)
 -include dv/sim/sim.mk
 -include dv/tests/tests.mk
+# The reference model's self-test comes in with the program rules.
+UNITS += $(if $(wildcard dv/model/model.mk),model)
 
 # LINT
 lint: lint-verilator lint-slang

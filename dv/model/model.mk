@@ -7,7 +7,6 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
 MODEL_HEADERS := $(MODEL_SRC)/kok_model.h
 
 .PHONY: unit-model
-.SECONDARY: $(addsuffix .S,$(MODEL_FULL)) $(addsuffix .elf,$(MODEL_FULL))
 
 $(MODEL_BUILD_DIR)/kok_model.o: $(MODEL_SRC)/kok_model.cpp $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD_DIR)
@@ -22,6 +21,7 @@ $(MODEL_BUILD_DIR)/kok_replay: $(MODEL_SRC)/replay.cpp $(MODEL_BUILD_DIR)/kok_mo
 # Random programs of the whole Zve64x integer set, replayed with --full-isa
 MODEL_FULL_SEEDS := 1 2 3 4
 MODEL_FULL := $(addprefix $(MODEL_BUILD_DIR)/full_,$(MODEL_FULL_SEEDS))
+.SECONDARY: $(addsuffix .S,$(MODEL_FULL)) $(addsuffix .elf,$(MODEL_FULL))
 
 $(MODEL_BUILD_DIR)/full_%.S: $(TESTS_SRC)/gen/random_program.py
 	@mkdir -p $(MODEL_BUILD_DIR)
@@ -39,7 +39,7 @@ $(MODEL_BUILD_DIR)/full_%.commits: $(MODEL_BUILD_DIR)/full_%.elf $(TESTS_STAMP)
 
 # Hand-computed cases, every test program's Spike log, then the whole set
 unit-model: $(MODEL_BUILD_DIR)/selftest $(MODEL_BUILD_DIR)/kok_replay $(TESTS_COMMITS) \
-    $(addsuffix .commits,$(MODEL_FULL))
+    $(addsuffix .elf,$(MODEL_FULL)) $(addsuffix .commits,$(MODEL_FULL))
 	@$(MODEL_BUILD_DIR)/selftest --seed $(SEED) > $(MODEL_BUILD_DIR)/selftest.log 2>&1; \
 	cat $(MODEL_BUILD_DIR)/selftest.log; \
 	pass=$$(sed -n 's/^selftest: \([0-9]*\) passed.*/\1/p' $(MODEL_BUILD_DIR)/selftest.log); \

@@ -6,6 +6,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import table
@@ -85,6 +86,44 @@ def mutate(line, row):
     return indent + row["new"] + comment
 
 
+def run_row(work, row, baseline, clean_parse, logs, args):
+    """Apply one mutant to a copy, run its catching test and restore the file."""
+    path = work / row["file"]
+    original = path.read_text()
+    lines = original.split("\n")
+    index = locate(lines, row)
+    log = logs / f"{row['id']}.log"
+    if baseline[row["test"]] is None:
+        status = "no-baseline"
+    elif index is None:
+        status = "line-gone"
+    else:
+        lines[index] = mutate(lines[index], row)
+        path.write_text("\n".join(lines))
+        try:
+            parsed, parse_log = parses(work, args.build) if clean_parse else (True, "")
+            if not parsed:
+                log.write_text(parse_log)
+                status = "not-built"
+            else:
+                limit = max(120.0, 5 * baseline[row["test"]])
+                code, _ = run_make(work, row["test"], args.build, args.seed, log, limit)
+                text = log.read_text(errors="replace")
+                if code is None:
+                    status = "timeout"
+                elif code == 0:
+                    status = "survived"
+                elif any(marker in text for marker in BUILD_ERRORS):
+                    status = "not-built"
+                else:
+                    status = "killed"
+        finally:
+            path.write_text(original)
+    where = f"{row['file']}:{index + 1 if index is not None else row['line']}"
+    print(f"{status:12} {row['id']} {where} {row['operator']}: {row['new']}", flush=True)
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the mutant table on a copy of the repository.")
     parser.add_argument("--build", default="large")
@@ -120,64 +159,43 @@ def main():
 
     out = root / "build" / args.build / "mutants"
     logs = out / "logs"
-    work = out / "repo"
+    jobs = max(1, int(os.environ.get("MUTANT_JOBS", "1")))
+    works = [out / f"repo{worker}" for worker in range(jobs)]
     results = {}
 
     if to_run:
-        print(f"mutants: copying the repository to {work}")
-        copy_repository(root, work)
-        # Some testbench rules expect the build folder to exist already.
-        (work / "build" / args.build).mkdir(parents=True, exist_ok=True)
+        print(f"mutants: copying the repository to {out} for {jobs} jobs")
+        for work in works:
+            copy_repository(root, work)
+            # Some testbench rules expect the build folder to exist already.
+            (work / "build" / args.build).mkdir(parents=True, exist_ok=True)
         logs.mkdir(parents=True, exist_ok=True)
 
-        clean_parse, parse_log = parses(work, args.build)
+        clean_parse, parse_log = parses(works[0], args.build)
         if not clean_parse:
             problems.append(f"slang rejects the unmutated design:\n{parse_log}")
 
-        # Every catching test must pass on the unmutated copy first.
+        # Every catching test must pass on an unmutated copy first.
+        tests = sorted({row["test"] for row in to_run})
         baseline = {}
-        for test in sorted({row["test"] for row in to_run}):
-            log = logs / f"baseline-{test.replace(' ', '_')}.log"
-            status, seconds = run_make(work, test, args.build, args.seed, log, 3600)
-            baseline[test] = seconds if status == 0 else None
-            state = f"passed in {seconds:.0f} s" if status == 0 else "FAILED"
-            print(f"mutants: baseline {test} {state}, log {log}")
 
-        for row in to_run:
-            path = work / row["file"]
-            original = path.read_text()
-            lines = original.split("\n")
-            index = locate(lines, row)
-            log = logs / f"{row['id']}.log"
-            if baseline[row["test"]] is None:
-                status = "no-baseline"
-            elif index is None:
-                status = "line-gone"
-            else:
-                lines[index] = mutate(lines[index], row)
-                path.write_text("\n".join(lines))
-                try:
-                    parsed, parse_log = parses(work, args.build) if clean_parse else (True, "")
-                    if not parsed:
-                        log.write_text(parse_log)
-                        status = "not-built"
-                    else:
-                        limit = max(120.0, 5 * baseline[row["test"]])
-                        code, _ = run_make(work, row["test"], args.build, args.seed, log, limit)
-                        text = log.read_text(errors="replace")
-                        if code is None:
-                            status = "timeout"
-                        elif code == 0:
-                            status = "survived"
-                        elif any(marker in text for marker in BUILD_ERRORS):
-                            status = "not-built"
-                        else:
-                            status = "killed"
-                finally:
-                    path.write_text(original)
-            results[row["id"]] = status
-            where = f"{row['file']}:{index + 1 if index is not None else row['line']}"
-            print(f"{status:12} {row['id']} {where} {row['operator']}: {row['new']}")
+        def run_baseline(worker):
+            for test in tests[worker::jobs]:
+                log = logs / f"baseline-{test.replace(' ', '_')}.log"
+                status, seconds = run_make(works[worker], test, args.build, args.seed, log, 3600)
+                baseline[test] = seconds if status == 0 else None
+                state = f"passed in {seconds:.0f} s" if status == 0 else "FAILED"
+                print(f"mutants: baseline {test} {state}, log {log}", flush=True)
+
+        def run_rows(worker):
+            work = works[worker]
+            for row in to_run[worker::jobs]:
+                results[row["id"]] = run_row(work, row, baseline, clean_parse, logs, args)
+
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            list(pool.map(run_baseline, range(jobs)))
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            list(pool.map(run_rows, range(jobs)))
 
     # RESULTS
     for row in selected:

@@ -64,6 +64,7 @@ $(TESTS_DIR)/%.commits: $(TESTS_DIR)/%.elf $(TESTS_STAMP)
 # Each program's log is replayed through the reference model. Runs listed
 # with --ref model accept the differences from Spike that the unit has by
 # design.
+MODEL_BUILD_DIR ?= build/$(BUILD)/unit-model
 TESTS_REPLAY := $(MODEL_BUILD_DIR)/kok_replay
 TESTS_MODEL_ONLY := $(shell awk '!/^\#/ && /--ref model/ {print $$1}' $(TESTS_SRC)/tests.list)
 

@@ -1,18 +1,21 @@
 // Occupancy and select assertions of the arithmetic queue.
 module kok_issue_arith_check #(
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned STARVE_W = 3
 ) (
-    input logic             clk,
-    input logic             rst,
-    input logic             push,
-    input logic             push_ready,
-    input logic [DEPTH-1:0] valid,
-    input logic [DEPTH-1:0] pick,
-    input logic [DEPTH-1:0] candidate,
-    input logic             squash,
-    input logic [DEPTH-1:0] committed,
-    input logic [DEPTH-1:0] oldest,
-    input logic [DEPTH-1:0] sources_met
+    input logic                clk,
+    input logic                rst,
+    input logic                push,
+    input logic                push_ready,
+    input logic [   DEPTH-1:0] valid,
+    input logic [   DEPTH-1:0] pick,
+    input logic [   DEPTH-1:0] candidate,
+    input logic                squash,
+    input logic [   DEPTH-1:0] committed,
+    input logic [   DEPTH-1:0] oldest,
+    input logic [   DEPTH-1:0] sources_met,
+    input logic                select_enable,
+    input logic [STARVE_W-1:0] starve_count
 );
 
   a_count_bound :
@@ -36,23 +39,34 @@ module kok_issue_arith_check #(
   assert property (@(posedge clk) disable iff (rst || squash)
       (oldest & sources_met) != '0 |-> ##[0:16] ((oldest & pick) != '0 || squash));
 
+  // The guard counts only cycles in which the oldest ready micro-op was passed over.
+  a_starve_counts_passed_oldest :
+  assert property (@(posedge clk) disable iff (rst) starve_count != '0 && starve_count != $past(
+      starve_count
+  ) |-> $past(
+      select_enable && (oldest & sources_met) != '0 && (oldest & candidate) == '0
+  ));
+
   a_squash_drops_uncommitted :
   assert property (@(posedge clk) disable iff (rst) squash |=> (valid & ~committed) == '0);
 
 endmodule
 
 bind kok_issue_arith_queue kok_issue_arith_check #(
-    .DEPTH(DEPTH)
+    .DEPTH   (DEPTH),
+    .STARVE_W(STARVE_W)
 ) u_arith_check (
-    .clk        (clk),
-    .rst        (rst),
-    .push       (push),
-    .push_ready (push_ready),
-    .valid      (valid),
-    .pick       (pick),
-    .candidate  (candidate),
-    .squash     (squash),
-    .committed  (committed),
-    .oldest     (oldest),
-    .sources_met(sources_met)
+    .clk          (clk),
+    .rst          (rst),
+    .push         (push),
+    .push_ready   (push_ready),
+    .valid        (valid),
+    .pick         (pick),
+    .candidate    (candidate),
+    .squash       (squash),
+    .committed    (committed),
+    .oldest       (oldest),
+    .sources_met  (sources_met),
+    .select_enable(select_enable),
+    .starve_count (starve_count)
 );

@@ -6,6 +6,7 @@ module kok_lbuf_mshr_check
     input logic                rst,
     input logic [READ_IDS-1:0] valid,
     input logic [READ_IDS-1:0] open,
+    input logic [READ_IDS-1:0] fill,
     input logic                alloc_valid,
     input logic                free_valid,
     input logic                request_ready,
@@ -33,6 +34,10 @@ module kok_lbuf_mshr_check
   a_open_only_valid :
   assert property (@(posedge clk) disable iff (rst) (open & ~valid) == '0);
 
+  // Reset leaves no entry in use, open for joins or marked to allocate.
+  a_reset_clears :
+  assert property (@(posedge clk) ##1 $past(rst) |-> valid == '0 && open == '0 && fill == '0);
+
 endmodule
 
 bind kok_lbuf_mshr kok_lbuf_mshr_check u_mshr_check (
@@ -40,6 +45,7 @@ bind kok_lbuf_mshr kok_lbuf_mshr_check u_mshr_check (
     .rst            (rst),
     .valid          (valid),
     .open           (open),
+    .fill           (fill),
     .alloc_valid    (alloc_valid),
     .free_valid     (free_valid),
     .request_ready  (request_ready),

@@ -19,7 +19,7 @@ UNIT_LBUF_SOURCES = \
 .PHONY: unit-lbuf
 unit-lbuf:
 	mkdir -p $(UNIT_LBUF_DIR)
-	verilator --binary --timing --assert --x-initial unique --x-assign unique \
+	verilator --binary --timing --assert --x-initial unique --x-assign unique $(TB_VERILATOR_FLAGS) \
 		-j $(UNIT_LBUF_JOBS) -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
 		--top-module kok_lbuf_tb --Mdir $(UNIT_LBUF_DIR) -o kok_lbuf_tb \
 		$(UNIT_LBUF_SOURCES)

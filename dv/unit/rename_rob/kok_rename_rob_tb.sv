@@ -816,6 +816,12 @@ module kok_rename_rob_tb;
                  || resp_vstart != VL_W'(insn_vstart[id]) || resp_tval != insn_tval[id])) begin
       fail($sformatf("instruction %0d trap cause %0d vstart %0d", id, resp_cause, resp_vstart));
     end
+    if (kind != RESP_TRAP && (resp_cause != '0 || resp_vstart != '0 || resp_tval != '0)) begin
+      fail($sformatf("instruction %0d response carries trap fields", id));
+    end
+    if ((kind == RESP_DONE || kind == RESP_TRAP) && resp_data != '0) begin
+      fail($sformatf("instruction %0d response data %h where none is due", id, resp_data));
+    end
     if (resp_vxsat != insn_vxsat[id]) fail($sformatf("instruction %0d vxsat wrong", id));
     if (ctrl.trap_taken != (kind == RESP_TRAP)) fail("trap_taken does not match the response");
     if (kind == RESP_TRAP) begin

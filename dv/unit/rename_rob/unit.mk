@@ -26,7 +26,7 @@ unit-rename_rob: $(RENAME_ROB_DIR)/Vkok_rename_rob_tb
 
 $(RENAME_ROB_DIR)/Vkok_rename_rob_tb: $(RENAME_ROB_SRCS) dv/unit/rename_rob/unit.mk
 	@mkdir -p $(RENAME_ROB_DIR)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert $(TB_VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 		--x-initial unique --x-assign unique -j 2 \
 		--top-module kok_rename_rob_tb -Mdir $(RENAME_ROB_DIR)/obj \
 		-o ../Vkok_rename_rob_tb $(RENAME_ROB_SRCS) > $(RENAME_ROB_DIR)/build.log 2>&1 \

@@ -2,7 +2,7 @@ BUILD ?= large
 SEED ?= 1
 
 SEQ_DIR := build/$(BUILD)/unit-seq
-SEQ_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+SEQ_VFLAGS := --binary --timing --assert -j 2 $(TB_VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 SEQ_RTL := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv -f rtl/common/sources.f \
 	-f rtl/if/sources.f -f rtl/seq/sources.f rtl/check/kok_fifo_check.sv -f rtl/seq/checks.f

@@ -17,7 +17,7 @@ UNIT_VLSU_SOURCES = \
 .PHONY: unit-vlsu
 unit-vlsu:
 	mkdir -p $(UNIT_VLSU_DIR)
-	verilator --binary --timing --assert --x-initial unique --x-assign unique \
+	verilator --binary --timing --assert --x-initial unique --x-assign unique $(TB_VERILATOR_FLAGS) \
 		-j $(UNIT_VLSU_JOBS) --unroll-count 4 -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-fatal \
 		--top-module kok_vlsu_tb --Mdir $(UNIT_VLSU_DIR) -o kok_vlsu_tb \
 		$(UNIT_VLSU_SOURCES)
