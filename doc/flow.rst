@@ -48,9 +48,15 @@ Targets
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
 
-CI runs ``make -k lint test elab`` for both builds from ``.ci/run``, which
-first installs the RISC-V toolchain, ``dtc``, Rumur and the ``spike`` Python
-package.
+CI runs ``make -k lint test elab`` for both builds from ``.ci/run``, then
+``make mutants BUILD=small`` with ``MUTANT_JOBS=4``, which spreads the mutant
+rows over four copies of the repository. The script first installs the
+RISC-V toolchain, ``dtc``, Rumur and the ``spike`` Python package. The unit
+testbench models are compiled without C++ optimisation
+(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far longer
+than their runs. A clean run of ``.ci/run`` without the mutants took 22
+minutes on an 8-core machine, and the mutant rows took about 13 minutes on
+three copies.
 Verilator, slang and Yosys come with the machine image, and the script stops
 if one of them is missing.
 

@@ -319,3 +319,16 @@ These were run on the model and the test programs alone, without RTL:
      - 19 programs, no mismatch against Spike
 
 We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. Earlier runs found two faults of the RTL, both now fixed and covered by these programs: ``inval_ready`` high during register zeroing, and a loaded register freed one cycle before the issue unit had marked it written, which the issue checker assertion ``a_not_ready_early`` caught in the random programs together with stores of wrong data.
+
+Mutants
+-------
+
+``dv/mutants/draw.py`` drew 30 one-line faults once, with ``shuf`` on a fixed random source, across the RTL of the units, and the table ``dv/mutants/mutants.tsv`` was committed before any run. Each row names its catching test, a unit testbench. Every unit has joined, so ``make mutants`` runs every row that is not waived, each on a copy of the repository.
+
+The first run on the small build killed 25 rows and left five. Three of them showed checks that were missing and now exist, and each is killed by them:
+
+- ``M002`` (a default of all ones for the response fields) is caught by the rename and reorder buffer testbench, which now requires the fields that a response kind does not use to be zero.
+- ``M009`` (the starvation guard counting cycles in which the oldest micro-op was not ready) is caught by the new assertion ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
+- ``M024`` (the fill flags of the MSHRs set by reset) is caught by the new assertion ``a_reset_clears`` in the MSHR checker.
+
+Two rows are waived, which is the limit, each with its reason in the table. ``M005`` changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses, which trap as unimplemented today, so no test can reach it yet.

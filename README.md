@@ -70,7 +70,7 @@ All figures below were measured by the make target named with them. Targets come
 | Setup slack at 450 MHz, ASAP7 slow corner, before placement, small build | 0 ps or more | +77 ps, 543,017 cells | `make synth BUILD=small` |
 | Same, large build | 0 ps or more | not measured, the run takes over an hour and was not completed | `make synth BUILD=large` |
 
-`make test` runs 27 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, out-of-order return, error injection and a reset in mid-traffic, and all of them pass on both builds with seeds 1 and 7.
+`make test` runs every unit testbench, the reference model's self-test and 27 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, out-of-order return, error injection and a reset in mid-traffic. All of them pass on both builds, and the top-level runs were also repeated with seed 7. `make mutants BUILD=small` kills 28 of the 30 drawn mutants and two are waived with their reasons (`dv/mutants/mutants.tsv`). `make model` checks the ordering rules with Rumur and catches each of its four deliberate test bugs.
 
 ## Known issues
 
@@ -88,7 +88,8 @@ Targets not yet met or not measured:
 - axpy and gather throughput, which need the missing instructions.
 - The chaining and hot-table figures are measured in unit testbenches, not yet with top-level programs.
 - Timing of the large build, and hold, fast-corner and post-layout timing of either build. The worst small-build path runs from the load-store unit through the issue unit into a lane bank read in one cycle, with 77 ps to spare before wires, and is likely to fail after placement.
-- CI takes about 46 minutes against the 10-minute aim, mostly in Verilator builds of `kok_sim` and the unit testbenches.
+- CI takes about 22 minutes for lint, tests and elaboration of both builds plus about 13 minutes of mutants, against the 10-minute aim, mostly in Verilator builds.
+- Two mutants are waived rather than killed: one argued equivalent but not proved with eqy, and one on the segment field counter, which no test can reach until segment accesses are built.
 
 Weaknesses:
 - The line buffer looks up loads in order, so a load waiting for a write of its line holds back later loads, bypass loads included.
