@@ -40,7 +40,7 @@ Kokanee is an out-of-order RISC-V vector unit for RVV 1.0 with the Zve64x subset
 
 - The full block at its final unit boundaries on both builds: decode and sequencer, rename with checkpoints, a 32-entry reorder buffer with two commits per cycle, issue queues with chaining, lanes with four 2R1W banks each, the cross-lane unit, the load-store unit with a 16-entry micro-TLB, and the line buffer with its AXI4 master.
 - Executed today: unit-stride `vle8/16/32/64.v` and `vse8/16/32/64.v` (masked or not, misaligned bases, elements straddling lines and pages), `vadd`, `vsub`, `vrsub`, `vand`, `vor`, `vxor`, `vsll`, `vsrl`, `vsra`, `vminu`, `vmin`, `vmaxu`, `vmax`, `vmerge`, `vmv.v.*` in every form at every SEW and LMUL, and `vmv.x.s`. Every other Zve64x instruction is decoded and raises an illegal-instruction trap until its unit is built.
-- Precise traps for illegal instructions and for MMU page and access faults on unit-stride accesses, with vstart and tval, a trap epoch on the dispatch port, and fault-only-first trimming in the load-store unit and reorder buffer.
+- Precise traps for illegal instructions and for MMU page and access faults on unit-stride accesses, with vstart and tval, squash of younger work and map restore, and a trap epoch on the dispatch port.
 - Memory ordering by byte mask against undrained stores, stores that never overtake older loads, store drain after commit, and the line buffer's read/write ordering rules, model-checked with Rumur (`make model`).
 - AXI read and write error handling, the invalidate port, the status port with load and store pending flags, 16 counters and the line buffer trace port.
 - Register file zeroing after reset, with no port accepting a transfer before it ends.
@@ -77,7 +77,7 @@ All figures below were measured by the make target named with them. Targets come
 One list holds failing tests, missed or unmeasured targets, features not yet built and weaknesses found so far. No test is currently listed as failing in `dv/tests/known_failing.list`.
 
 Features not yet built:
-- Strided, indexed (gather and scatter), segment, whole-register and mask loads and stores. They trap as unimplemented, so review row 13 (whole-register accesses with vill set) is not covered yet.
+- Strided, indexed (gather and scatter), segment, whole-register, mask and fault-only-first loads and stores. They trap as unimplemented, so review row 13 (whole-register accesses with vill set) is not covered yet. The trimming of fault-only-first loads is built in the load-store unit and the reorder buffer but cannot be reached yet.
 - The multiply-accumulate pipe, the divider, compares, carry operations, `vid`, mask logic, widening and narrowing forms and every fixed-point operation. The multiply queue never accepts.
 - The cross-lane permutations, reductions, `vcpop.m`, `vfirst.m` and the mask prefix operations.
 - Aging of temporal lines in the line buffer (review row 22).
