@@ -330,7 +330,10 @@ design total fail the target.
 Results
 ~~~~~~~
 
-The small build was measured with ``make synth BUILD=small``. It has
+The small build was measured with ``make synth BUILD=small``, on the RTL as
+it stood before the last integration fixes (the line buffer's zeroing gate,
+the issue unit's busy hold after a load and the reorder buffer's squash
+shadow), which were not synthesized again. It has
 543,017 cells and 71,600 um2 of cell area, and it meets setup at the slow
 corner with a worst slack of 77 ps and no failing endpoint. The worst path
 of each unit is listed below, with slack in picoseconds.

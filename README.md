@@ -67,7 +67,7 @@ All figures below were measured by the make target named with them. Targets come
 | Hot-table hit rate from the second pass, at the line buffer's own port | 90% | 98.5% large, 99.7% small (seed 1) | `make test` (`unit-lbuf`) |
 | Integer axpy at 40-cycle latency | 80% of the read-port bound | not measured, `vmacc` is not built | |
 | Random 64-bit gather over 1 MB at 40-cycle latency | 0.85 elements per cycle (small 0.21) | not measured, indexed loads are not built | |
-| Setup slack at 450 MHz, ASAP7 slow corner, before placement, small build | 0 ps or more | +77 ps, 543,017 cells | `make synth BUILD=small` |
+| Setup slack at 450 MHz, ASAP7 slow corner, before placement, small build | 0 ps or more | +77 ps, 543,017 cells, on the RTL before the last three integration fixes | `make synth BUILD=small` |
 | Same, large build | 0 ps or more | not measured, the run takes over an hour and was not completed | `make synth BUILD=large` |
 
 `make test` runs every unit testbench, the reference model's self-test and 27 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, out-of-order return, error injection and a reset in mid-traffic. All of them pass on both builds, and the top-level runs were also repeated with seed 7. `make mutants BUILD=small` kills 28 of the 30 drawn mutants and two are waived with their reasons (`dv/mutants/mutants.tsv`). `make model` checks the ordering rules with Rumur and catches each of its four deliberate test bugs.
