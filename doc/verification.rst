@@ -332,3 +332,16 @@ The first run on the small build killed 25 rows and left five. Three of them sho
 - ``M024`` (the fill flags of the MSHRs set by reset) is caught by the new assertion ``a_reset_clears`` in the MSHR checker.
 
 Two rows are waived, which is the limit, each with its reason in the table. ``M005`` changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses, which trap as unimplemented today, so no test can reach it yet.
+
+Planned tests
+-------------
+
+These cases wait for parts that are not built yet:
+
+- Hot-table hit rate measured from a line buffer full of old temporal lines, left by gathering a 2 KB table twice before the hot and sparse gathers start. It needs indexed loads and the aging of temporal lines.
+- A segment load that faults on a page crossing in mid-segment, and a segment store whose element ranges fill half the store address queue.
+- A fully masked gather that touches no memory, checked on the AXI port, and an ordered-indexed scatter with duplicate indices within one line.
+- A fault-only-first load that faults at element 0 and one that faults at a later element.
+- ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set.
+- A masked compare that writes v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 with one free register, which need compare chains and slides.
+- Every pipe busy at once (ALU, fixed-point, multiply-accumulate, load write-back and store data), which needs the multiply-accumulate pipe.
