@@ -54,9 +54,8 @@ rows over four copies of the repository. The script first installs the
 RISC-V toolchain, ``dtc``, Rumur and the ``spike`` Python package. The unit
 testbench models are compiled without C++ optimisation
 (``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far longer
-than their runs. A clean run of ``.ci/run`` without the mutants took 22
-minutes on an 8-core machine, and the mutant rows took about 13 minutes on
-three copies.
+than their runs. A clean run of the whole ``.ci/run``, mutants included, took
+24 minutes on an 8-core machine.
 Verilator, slang and Yosys come with the machine image, and the script stops
 if one of them is missing.
 

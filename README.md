@@ -88,7 +88,7 @@ Targets not yet met or not measured:
 - axpy and gather throughput, which need the missing instructions.
 - The chaining and hot-table figures are measured in unit testbenches, not yet with top-level programs.
 - Timing of the large build, and hold, fast-corner and post-layout timing of either build. The worst small-build path runs from the load-store unit through the issue unit into a lane bank read in one cycle, with 77 ps to spare before wires, and is likely to fail after placement.
-- CI takes about 22 minutes for lint, tests and elaboration of both builds plus about 13 minutes of mutants, against the 10-minute aim, mostly in Verilator builds.
+- CI takes about 24 minutes on an 8-core machine for lint, tests and elaboration of both builds and the mutants, against the 10-minute aim, mostly in Verilator builds. A 2-core machine will take several times longer.
 - Two mutants are waived rather than killed: one argued equivalent but not proved with eqy, and one on the segment field counter, which no test can reach until segment accesses are built.
 
 Weaknesses:
