@@ -84,6 +84,7 @@ module kok_issue
   logic [PHYS_REGS-1:0] wake_pregs;
   logic [PHYS_REGS-1:0] finish_pregs;
   logic [PHYS_REGS-1:0] load_done_pregs;
+  logic [PHYS_REGS-1:0] load_late_pregs;
   logic load_done_late;
   logic [PREG_W-1:0] load_done_late_preg;
   flight_t flight[FLIGHT_STAGES];
@@ -93,15 +94,14 @@ module kok_issue
       flight[FLIGHT_WAKE].valid && flight[FLIGHT_WAKE].dst_valid, flight[FLIGHT_WAKE].pdst
   );
   assign load_done_pregs = preg_bit(vrf.done_valid && init_done, vrf.done_preg);
+  assign load_late_pregs = preg_bit(load_done_late, load_done_late_preg);
 
   // A register written by the load-store unit is marked written one cycle
   // after done, because its last write may still be landing in the bank.
   assign finish_pregs = preg_bit(
       flight[FLIGHT_LAST_WRITE].valid && flight[FLIGHT_LAST_WRITE].dst_valid,
       flight[FLIGHT_LAST_WRITE].pdst
-  ) | preg_bit(
-      load_done_late, load_done_late_preg
-  );
+  ) | load_late_pregs;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -371,7 +371,7 @@ module kok_issue
 
     // A loaded register stays busy until written is set a cycle after done,
     // so rename cannot hand it out while that late update is pending.
-    preg.issue_busy |= load_done_pregs | preg_bit(load_done_late, load_done_late_preg);
+    preg.issue_busy |= load_done_pregs | load_late_pregs;
   end
 
 endmodule

@@ -137,18 +137,17 @@ module kok_rob
   // Reports of squashed micro-ops can still arrive for two cycles after the
   // squash, so completions are ignored until they cannot name a new entry.
   logic [1:0] squash_shadow;
-  logic completions_open;
+  logic squash_settled;
 
   always_ff @(posedge clk) begin
     if (rst) squash_shadow <= '0;
     else squash_shadow <= {squash_shadow[0], squash};
   end
 
-  assign completions_open = !squash && (squash_shadow == '0);
+  assign squash_settled = !squash && (squash_shadow == '0);
 
   // ALLOCATION
-  assign alloc.ready = !rst && ctrl.init_done && (count != COUNT_W'(ROB_ENTRIES)) && !squash
-      && (squash_shadow == '0);
+  assign alloc.ready = !rst && ctrl.init_done && (count != COUNT_W'(ROB_ENTRIES)) && squash_settled;
   assign alloc.rob_idx = tail;
   assign alloc_first_seq = alloc_ruop.uop.first ? tail_seq : open_first_seq;
 
@@ -197,7 +196,7 @@ module kok_rob
         done[tail]  <= !(alloc_ruop.uop.exec_commit || (alloc_ruop.uop.unit == UNIT_MEM));
         vxsat[tail] <= 1'b0;
       end
-      if (completions_open) begin
+      if (squash_settled) begin
         if (arith_done.valid) begin
           done[arith_done.done.rob_idx]  <= 1'b1;
           vxsat[arith_done.done.rob_idx] <= arith_done.done.vxsat;
