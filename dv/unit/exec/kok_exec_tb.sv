@@ -855,6 +855,8 @@ module kok_exec_tb;
     waited = 0;
     while (preg.issue_busy != '0) begin
       @(negedge clk);
+      // the last done pulse has been sampled, and nothing raises another here
+      vrf.done_valid = 1'b0;
       observe();
       ctrl.commit_valid = '0;
       if (++waited > DRAIN_LIMIT) begin

@@ -10,6 +10,7 @@ EXEC_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/common/*.sv rt
 .PHONY: unit-exec
 
 $(EXEC_TB_DIR)/Vkok_exec_tb: $(EXEC_TB_DEPS)
+	@mkdir -p $(EXEC_TB_DIR)
 	verilator --binary --timing --assert -j 2 $(TB_VERILATOR_FLAGS) --top-module kok_exec_tb \
 	  --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(EXEC_TB_DIR) -o Vkok_exec_tb $(EXEC_TB_SOURCES)
