@@ -169,12 +169,21 @@ package kok_exec_pkg;
     return valid ? (PHYS_REGS'(1) << preg) : '0;
   endfunction
 
+  function automatic logic [PHYS_REGS-1:0] group_pregs(ruop_t ruop);
+    logic [PHYS_REGS-1:0] result = '0;
+    for (int unsigned k = 0; k < MAX_UOPS; k++) begin
+      result |= preg_bit(ruop.pgroup_valid[k], ruop.pgroup[k]);
+    end
+    return result;
+  endfunction
+
   // Every register a micro-op reads or writes.
   function automatic logic [PHYS_REGS-1:0] ruop_pregs(ruop_t ruop);
     return preg_bit(ruop.uop.src1_valid && !(ruop.uop.use_scalar && ruop.uop.unit != UNIT_MEM),
                     ruop.psrc1) | preg_bit(ruop.uop.src2_valid, ruop.psrc2) |
         preg_bit(ruop.uop.src3_valid, ruop.psrc3) | preg_bit(ruop.uop.old_valid, ruop.pold) |
-        preg_bit(ruop.uop.mask_valid, ruop.pmask) | preg_bit(ruop.uop.dst_valid, ruop.pdst);
+        preg_bit(ruop.uop.mask_valid, ruop.pmask) | preg_bit(ruop.uop.dst_valid, ruop.pdst) |
+        group_pregs(ruop);
   endfunction
 
 endpackage

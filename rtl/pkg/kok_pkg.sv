@@ -247,6 +247,12 @@ package kok_pkg;
     logic [AREG_W-1:0] src3;
     logic             old_valid;   // old destination, read for undisturbed bytes
     logic             mask_valid;  // v0 read as mask (vm = 0)
+    // Source group read as a whole, group_count registers from group_base:
+    // the index registers of an indexed access, or vs2 of a gather, slide
+    // or compress.
+    logic             group_valid;
+    logic [AREG_W-1:0] group_base;
+    logic [UOP_IDX_W:0] group_count; // 1 to 8
     // element type and range
     sew_e             sew;
     lmul_e            lmul;
@@ -282,6 +288,8 @@ package kok_pkg;
     logic [PREG_W-1:0] psrc3;
     logic [PREG_W-1:0] pold;      // read for undisturbed bytes
     logic [PREG_W-1:0] pmask;     // v0
+    logic [MAX_UOPS-1:0] pgroup_valid;
+    logic [MAX_UOPS-1:0][PREG_W-1:0] pgroup;  // source group, in register order
     logic             release_valid;
     logic [PREG_W-1:0] prelease;  // freed once this micro-op commits
     logic [ROB_IDX_W-1:0] rob_idx;

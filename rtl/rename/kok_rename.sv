@@ -115,6 +115,10 @@ module kok_rename
     ruop.psrc3         = map_table[uop.src3];
     ruop.pold          = chain_active ? chain_preg : map_table[uop.dst];
     ruop.pmask         = map_table[0];
+    for (int k = 0; k < MAX_UOPS; k++) begin
+      ruop.pgroup_valid[k] = uop.group_valid && (UOP_IDX_W + 1)'(k) < uop.group_count;
+      ruop.pgroup[k]       = map_table[AREG_W'(uop.group_base + AREG_W'(k))];
+    end
     ruop.release_valid = uop.dst_valid;
     ruop.prelease      = ruop.pold;
     ruop.rob_idx       = rob_alloc.rob_idx;
