@@ -1,4 +1,5 @@
 #include "kok_model.h"
+#include "kok_model_arith.h"
 
 #include <algorithm>
 #include <cstring>
@@ -6,9 +7,6 @@
 namespace kok {
 
 namespace {
-
-using u128 = unsigned __int128;
-using s128 = __int128;
 
 // INSTRUCTION FIELDS
 uint32_t field(uint32_t insn, unsigned hi, unsigned lo) {
@@ -30,56 +28,13 @@ enum Funct3 : unsigned {
   OPCFG = 7
 };
 
-// ELEMENT ARITHMETIC
-uint64_t width_mask(unsigned width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
-
-int64_t sign_extend(uint64_t value, unsigned width) {
-  if (width >= 64) return static_cast<int64_t>(value);
-  unsigned shift = 64 - width;
-  return static_cast<int64_t>(value << shift) >> shift;
-}
+using arith::sign_extend;
+using arith::width_mask;
 
 int log2_of(unsigned value) {
   int result = 0;
   while ((1u << result) < value) ++result;
   return result;
-}
-
-// Fixed-point rounding increment for a right shift by d bits
-unsigned round_increment(u128 value, unsigned d, unsigned vxrm) {
-  if (d == 0) return 0;
-  unsigned bit_d = static_cast<unsigned>((value >> d) & 1);
-  unsigned bit_d1 = static_cast<unsigned>((value >> (d - 1)) & 1);
-  bool low_nonzero = d >= 2 && (value & ((static_cast<u128>(1) << (d - 1)) - 1)) != 0;
-  bool all_nonzero = (value & ((static_cast<u128>(1) << d) - 1)) != 0;
-  switch (vxrm & 3) {
-    case 0: return bit_d1;
-    case 1: return bit_d1 & (low_nonzero || bit_d);
-    case 2: return 0;
-    default: return !bit_d && all_nonzero;
-  }
-}
-
-uint64_t round_shift_unsigned(u128 value, unsigned d, unsigned vxrm) {
-  return static_cast<uint64_t>((value >> d) + round_increment(value, d, vxrm));
-}
-
-s128 round_shift_signed(s128 value, unsigned d, unsigned vxrm) {
-  return (value >> d) + round_increment(static_cast<u128>(value), d, vxrm);
-}
-
-int64_t signed_max(unsigned width) { return static_cast<int64_t>(width_mask(width - 1)); }
-int64_t signed_min(unsigned width) { return -signed_max(width) - 1; }
-
-s128 clamp_signed(s128 value, unsigned width, bool& sat) {
-  if (value > signed_max(width)) { sat = true; return signed_max(width); }
-  if (value < signed_min(width)) { sat = true; return signed_min(width); }
-  return value;
-}
-
-u128 clamp_unsigned(u128 value, unsigned width, bool& sat) {
-  if (value > width_mask(width)) { sat = true; return width_mask(width); }
-  return value;
 }
 
 // REGISTER GROUPS
@@ -244,22 +199,6 @@ enum class Kind {
   kGatherEi16,
   kCompress,
   kWholeMove,
-};
-
-enum class Alu {
-  kNone, kAdd, kSub, kRsub, kAnd, kOr, kXor, kSll, kSrl, kSra,
-  kMinu, kMin, kMaxu, kMax,
-  kSaddu, kSadd, kSsubu, kSsub, kAaddu, kAadd, kAsubu, kAsub, kSsrl, kSsra, kSmul,
-  kMul, kMulh, kMulhu, kMulhsu, kDivu, kDiv, kRemu, kRem,
-  kMacc, kNmsac, kMadd, kNmsub,
-  kWaddu, kWadd, kWsubu, kWsub, kWmulu, kWmul, kWmulsu,
-  kWmaccu, kWmacc, kWmaccsu, kWmaccus,
-  kNsrl, kNsra, kNclipu, kNclip,
-  kSeq, kSne, kSltu, kSlt, kSleu, kSle, kSgtu, kSgt,
-  kAdc, kSbc,
-  kRedsum, kRedand, kRedor, kRedxor, kRedminu, kRedmin, kRedmaxu, kRedmax,
-  kMandn, kMand, kMor, kMxor, kMorn, kMnand, kMnor, kMxnor,
-  kSbf, kSif, kSof,
 };
 
 enum class Form { kVector, kScalar, kImmediate };
@@ -514,95 +453,6 @@ bool uses_unsigned_immediate(Alu alu, Kind kind) {
       return true;
     default:
       return kind == Kind::kGather || kind == Kind::kSlideUp || kind == Kind::kSlideDown;
-  }
-}
-
-// Single-width element operation at SEW
-uint64_t binary_op(Alu alu, uint64_t a, uint64_t b, unsigned sew, unsigned vxrm, bool& sat) {
-  uint64_t mask = width_mask(sew);
-  a &= mask;
-  b &= mask;
-  int64_t sa = sign_extend(a, sew);
-  int64_t sb = sign_extend(b, sew);
-  unsigned shift = static_cast<unsigned>(b & (sew - 1));
-  switch (alu) {
-    case Alu::kAdd: return (a + b) & mask;
-    case Alu::kSub: return (a - b) & mask;
-    case Alu::kRsub: return (b - a) & mask;
-    case Alu::kAnd: return a & b;
-    case Alu::kOr: return a | b;
-    case Alu::kXor: return a ^ b;
-    case Alu::kSll: return (a << shift) & mask;
-    case Alu::kSrl: return a >> shift;
-    case Alu::kSra: return static_cast<uint64_t>(sa >> shift) & mask;
-    case Alu::kMinu: return std::min(a, b);
-    case Alu::kMin: return static_cast<uint64_t>(std::min(sa, sb)) & mask;
-    case Alu::kMaxu: return std::max(a, b);
-    case Alu::kMax: return static_cast<uint64_t>(std::max(sa, sb)) & mask;
-    case Alu::kSaddu:
-      return static_cast<uint64_t>(clamp_unsigned(static_cast<u128>(a) + b, sew, sat));
-    case Alu::kSadd:
-      return static_cast<uint64_t>(clamp_signed(static_cast<s128>(sa) + sb, sew, sat)) & mask;
-    case Alu::kSsubu:
-      if (b > a) {
-        sat = true;
-        return 0;
-      }
-      return a - b;
-    case Alu::kSsub:
-      return static_cast<uint64_t>(clamp_signed(static_cast<s128>(sa) - sb, sew, sat)) & mask;
-    case Alu::kAaddu: return round_shift_unsigned(static_cast<u128>(a) + b, 1, vxrm) & mask;
-    case Alu::kAadd:
-      return static_cast<uint64_t>(round_shift_signed(static_cast<s128>(sa) + sb, 1, vxrm)) & mask;
-    case Alu::kAsubu:
-      return static_cast<uint64_t>(
-                 round_shift_signed(static_cast<s128>(a) - static_cast<s128>(b), 1, vxrm)) &
-             mask;
-    case Alu::kAsub:
-      return static_cast<uint64_t>(round_shift_signed(static_cast<s128>(sa) - sb, 1, vxrm)) & mask;
-    case Alu::kSsrl: return round_shift_unsigned(a, shift, vxrm) & mask;
-    case Alu::kSsra: return static_cast<uint64_t>(round_shift_signed(sa, shift, vxrm)) & mask;
-    case Alu::kSmul: {
-      s128 product = round_shift_signed(static_cast<s128>(sa) * sb, sew - 1, vxrm);
-      return static_cast<uint64_t>(clamp_signed(product, sew, sat)) & mask;
-    }
-    case Alu::kMul: return (a * b) & mask;
-    case Alu::kMulh:
-      return static_cast<uint64_t>((static_cast<s128>(sa) * sb) >> sew) & mask;
-    case Alu::kMulhu:
-      return static_cast<uint64_t>((static_cast<u128>(a) * b) >> sew) & mask;
-    case Alu::kMulhsu:
-      return static_cast<uint64_t>((static_cast<s128>(sa) * static_cast<s128>(b)) >> sew) & mask;
-    case Alu::kDivu: return b == 0 ? mask : a / b;
-    case Alu::kRemu: return b == 0 ? a : a % b;
-    case Alu::kDiv:
-      if (b == 0) return mask;
-      if (sa == signed_min(sew) && sb == -1) return a;
-      return static_cast<uint64_t>(sa / sb) & mask;
-    case Alu::kRem:
-      if (b == 0) return a;
-      if (sa == signed_min(sew) && sb == -1) return 0;
-      return static_cast<uint64_t>(sa % sb) & mask;
-    default: return 0;
-  }
-}
-
-bool compare_op(Alu alu, uint64_t a, uint64_t b, unsigned sew) {
-  uint64_t mask = width_mask(sew);
-  a &= mask;
-  b &= mask;
-  int64_t sa = sign_extend(a, sew);
-  int64_t sb = sign_extend(b, sew);
-  switch (alu) {
-    case Alu::kSeq: return a == b;
-    case Alu::kSne: return a != b;
-    case Alu::kSltu: return a < b;
-    case Alu::kSlt: return sa < sb;
-    case Alu::kSleu: return a <= b;
-    case Alu::kSle: return sa <= sb;
-    case Alu::kSgtu: return a > b;
-    case Alu::kSgt: return sa > sb;
-    default: return false;
   }
 }
 
@@ -962,19 +812,10 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
         if (!active(i)) continue;
         uint64_t a = elem(vs2, sew, i);
         uint64_t b = operand1(sew, i);
-        uint64_t result;
-        if (op.kind == Kind::kBinary) {
-          result = binary_op(op.alu, a, b, sew, vxrm, sat);
-        } else {
-          uint64_t old = elem(vd, sew, i);
-          switch (op.alu) {
-            case Alu::kMacc: result = b * a + old; break;
-            case Alu::kNmsac: result = old - b * a; break;
-            case Alu::kMadd: result = b * old + a; break;
-            default: result = a - b * old; break;
-          }
-        }
-        put(vd, sew, i, result & mask);
+        uint64_t result = op.kind == Kind::kBinary
+                              ? arith::binary(op.alu, a, b, sew, vxrm, sat)
+                              : arith::multiply_add(op.alu, a, b, elem(vd, sew, i), sew);
+        put(vd, sew, i, result);
       }
       break;
     }
@@ -1009,11 +850,8 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
       if (!aligned(vd, lmul) || !aligned(vs2, lmul)) return illegal(d);
       if (vector_operand && !aligned(vs1, lmul)) return illegal(d);
       for (uint64_t i = 0; i < vl; ++i) {
-        uint64_t carry = read_bit(source, vlenb_, 0, i);
-        uint64_t a = elem(vs2, sew, i);
-        uint64_t b = operand1(sew, i);
-        uint64_t result = op.alu == Alu::kAdc ? a + b + carry : a - b - carry;
-        put(vd, sew, i, result & mask);
+        bool carry = read_bit(source, vlenb_, 0, i);
+        put(vd, sew, i, arith::with_carry(op.alu, elem(vs2, sew, i), operand1(sew, i), carry, sew));
       }
       break;
     }
@@ -1026,18 +864,15 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
         return illegal(d);
       }
       for (uint64_t i = 0; i < vl; ++i) {
-        uint64_t a = elem(vs2, sew, i) & mask;
-        uint64_t b = operand1(sew, i) & mask;
+        uint64_t a = elem(vs2, sew, i);
+        uint64_t b = operand1(sew, i);
         bool bit;
         if (op.kind == Kind::kCompare) {
           if (!active(i)) continue;
-          bit = compare_op(op.alu, a, b, sew);
+          bit = arith::compare(op.alu, a, b, sew);
         } else {
-          uint64_t carry = unmasked ? 0 : read_bit(source, vlenb_, 0, i);
-          u128 wide = op.alu == Alu::kAdc
-                          ? static_cast<u128>(a) + b + carry
-                          : static_cast<u128>(a) - static_cast<u128>(b) - carry;
-          bit = ((wide >> sew) & 1) != 0;
+          bool carry = !unmasked && read_bit(source, vlenb_, 0, i);
+          bit = arith::carry_out(op.alu, a, b, carry, sew);
         }
         write_bit(regs_, vlenb_, vd, i, bit);
       }
@@ -1064,31 +899,10 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
       }
       for (uint64_t i = 0; i < vl; ++i) {
         if (!active(i)) continue;
-        uint64_t a = elem(vs2, op.kind == Kind::kWidenWide ? wide : sew, i);
-        uint64_t b = operand1(sew, i) & mask;
-        int64_t sa = sign_extend(a, op.kind == Kind::kWidenWide ? wide : sew);
-        int64_t sb = sign_extend(b, sew);
-        uint64_t ua = op.kind == Kind::kWidenWide ? a : (a & mask);
-        uint64_t result = 0;
-        switch (op.alu) {
-          case Alu::kWaddu: result = ua + b; break;
-          case Alu::kWadd: result = static_cast<uint64_t>(sa + sb); break;
-          case Alu::kWsubu: result = ua - b; break;
-          case Alu::kWsub: result = static_cast<uint64_t>(sa - sb); break;
-          case Alu::kWmulu: result = ua * b; break;
-          case Alu::kWmul: result = static_cast<uint64_t>(sa * sb); break;
-          case Alu::kWmulsu: result = static_cast<uint64_t>(sa * static_cast<int64_t>(b)); break;
-          case Alu::kWmaccu: result = elem(vd, wide, i) + ua * b; break;
-          case Alu::kWmacc: result = elem(vd, wide, i) + static_cast<uint64_t>(sa * sb); break;
-          case Alu::kWmaccsu:
-            result = elem(vd, wide, i) + static_cast<uint64_t>(sb * static_cast<int64_t>(ua));
-            break;
-          case Alu::kWmaccus:
-            result = elem(vd, wide, i) + static_cast<uint64_t>(sa * static_cast<int64_t>(b));
-            break;
-          default: break;
-        }
-        put(vd, wide, i, result & width_mask(wide));
+        const bool wide_vs2 = op.kind == Kind::kWidenWide;
+        uint64_t old = op.kind == Kind::kWidenMulAdd ? elem(vd, wide, i) : 0;
+        uint64_t a = elem(vs2, wide_vs2 ? wide : sew, i);
+        put(vd, wide, i, arith::widen(op.alu, a, operand1(sew, i), old, sew, wide_vs2));
       }
       break;
     }
@@ -1102,23 +916,7 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
       if (vector_operand && !aligned(vs1, lmul)) return illegal(d);
       for (uint64_t i = 0; i < vl; ++i) {
         if (!active(i)) continue;
-        uint64_t a = elem(vs2, wide, i);
-        unsigned shift = static_cast<unsigned>(operand1(sew, i) & (wide - 1));
-        int64_t sa = sign_extend(a, wide);
-        uint64_t result = 0;
-        switch (op.alu) {
-          case Alu::kNsrl: result = a >> shift; break;
-          case Alu::kNsra: result = static_cast<uint64_t>(sa >> shift); break;
-          case Alu::kNclipu:
-            result = static_cast<uint64_t>(
-                clamp_unsigned(round_shift_unsigned(a, shift, vxrm), sew, sat));
-            break;
-          default:
-            result = static_cast<uint64_t>(
-                clamp_signed(round_shift_signed(sa, shift, vxrm), sew, sat));
-            break;
-        }
-        put(vd, sew, i, result & mask);
+        put(vd, sew, i, arith::narrow(op.alu, elem(vs2, wide, i), operand1(sew, i), sew, vxrm, sat));
       }
       break;
     }
@@ -1132,9 +930,7 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
       if (!legal_overlap(vd, lmul, sew, vs2, narrow_emul, narrow)) return illegal(d);
       for (uint64_t i = 0; i < vl; ++i) {
         if (!active(i)) continue;
-        uint64_t a = elem(vs2, narrow, i);
-        uint64_t result = op.extend_signed ? static_cast<uint64_t>(sign_extend(a, narrow)) : a;
-        put(vd, sew, i, result & mask);
+        put(vd, sew, i, arith::extend(elem(vs2, narrow, i), narrow, op.extend_signed, sew));
       }
       break;
     }
@@ -1149,22 +945,7 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
       uint64_t acc = elem(vs1, out, 0);
       for (uint64_t i = 0; i < vl; ++i) {
         if (!active(i)) continue;
-        uint64_t a = elem(vs2, sew, i);
-        int64_t sa = sign_extend(a, sew);
-        int64_t sacc = sign_extend(acc, out);
-        switch (op.alu) {
-          case Alu::kWaddu: acc = acc + a; break;
-          case Alu::kWadd: acc = acc + static_cast<uint64_t>(sa); break;
-          case Alu::kRedsum: acc = acc + a; break;
-          case Alu::kRedand: acc &= a; break;
-          case Alu::kRedor: acc |= a; break;
-          case Alu::kRedxor: acc ^= a; break;
-          case Alu::kRedminu: acc = std::min(acc, a); break;
-          case Alu::kRedmin: acc = static_cast<uint64_t>(std::min(sacc, sa)); break;
-          case Alu::kRedmaxu: acc = std::max(acc, a); break;
-          default: acc = static_cast<uint64_t>(std::max(sacc, sa)); break;
-        }
-        acc &= width_mask(out);
+        acc = arith::reduce(op.alu, acc, elem(vs2, sew, i), sew, out);
       }
       put(vd, out, 0, acc);
       break;
@@ -1175,18 +956,7 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
       for (uint64_t i = 0; i < vl; ++i) {
         bool a = read_bit(source, vlenb_, vs2, i);
         bool b = read_bit(source, vlenb_, vs1, i);
-        bool bit = false;
-        switch (op.alu) {
-          case Alu::kMandn: bit = a && !b; break;
-          case Alu::kMand: bit = a && b; break;
-          case Alu::kMor: bit = a || b; break;
-          case Alu::kMxor: bit = a != b; break;
-          case Alu::kMorn: bit = a || !b; break;
-          case Alu::kMnand: bit = !(a && b); break;
-          case Alu::kMnor: bit = !(a || b); break;
-          default: bit = a == b; break;
-        }
-        write_bit(regs_, vlenb_, vd, i, bit);
+        write_bit(regs_, vlenb_, vd, i, arith::mask_logic(op.alu, a, b));
       }
       break;
     }

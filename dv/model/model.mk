@@ -4,19 +4,21 @@ MODEL_BUILD_DIR ?= build/$(BUILD)/unit-model
 MODEL_SRC := dv/model
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
-MODEL_HEADERS := $(MODEL_SRC)/kok_model.h
+MODEL_HEADERS := $(MODEL_SRC)/kok_model.h $(MODEL_SRC)/kok_model_arith.h
 
 .PHONY: unit-model
 
-$(MODEL_BUILD_DIR)/kok_model.o: $(MODEL_SRC)/kok_model.cpp $(MODEL_HEADERS)
+MODEL_OBJECTS := $(MODEL_BUILD_DIR)/kok_model.o $(MODEL_BUILD_DIR)/kok_model_arith.o
+
+$(MODEL_BUILD_DIR)/%.o: $(MODEL_SRC)/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD_DIR)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
 
-$(MODEL_BUILD_DIR)/selftest: $(MODEL_SRC)/selftest.cpp $(MODEL_BUILD_DIR)/kok_model.o $(MODEL_HEADERS)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_SRC) $< $(MODEL_BUILD_DIR)/kok_model.o -o $@
+$(MODEL_BUILD_DIR)/selftest: $(MODEL_SRC)/selftest.cpp $(MODEL_OBJECTS) $(MODEL_HEADERS)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_SRC) $< $(MODEL_OBJECTS) -o $@
 
-$(MODEL_BUILD_DIR)/kok_replay: $(MODEL_SRC)/replay.cpp $(MODEL_BUILD_DIR)/kok_model.o $(MODEL_HEADERS)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_SRC) $< $(MODEL_BUILD_DIR)/kok_model.o -o $@
+$(MODEL_BUILD_DIR)/kok_replay: $(MODEL_SRC)/replay.cpp $(MODEL_OBJECTS) $(MODEL_HEADERS)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_SRC) $< $(MODEL_OBJECTS) -o $@
 
 # Random programs of the whole Zve64x integer set, replayed with --full-isa
 MODEL_FULL_SEEDS := 1 2 3 4
