@@ -157,6 +157,7 @@ Harness::Harness(const Options& options) : options_(options), rng_(options.seed)
   spike_mmu_.reset(new Sv39(model_mem_));
   Config config{KOK_VLEN};
   model_.reset(new Model(config, *model_view_, *model_mmu_));
+  model_->set_full_isa(options_.full_isa);
 
 #if VM_TRACE
   if (!options_.vcd.empty()) {

@@ -36,6 +36,7 @@ struct Options {
   bool wrong_path = true;
   bool keep_going = false;  // report every error, not only the first
   bool model_only = false;  // Spike only supplies the program flow
+  bool full_isa = false;    // the model executes every instruction it knows
   uint64_t mem_base = 0x80000000;  // Spike's default memory
   uint64_t mem_size = 0x80000000;
   int argc = 0;  // command line, for the +verilator+ arguments

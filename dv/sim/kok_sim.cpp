@@ -12,7 +12,7 @@ void usage() {
   std::printf(
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
-      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--vcd F] [--stats] [+verilator+...]\n");
+      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--vcd F] [--stats] [+verilator+...]\n");
 }
 
 bool probability(const char* text, double& value) {
@@ -46,6 +46,10 @@ int main(int argc, char** argv) {
     }
     if (name == "--keep-going") {
       options.keep_going = true;
+      continue;
+    }
+    if (name == "--full-isa") {
+      options.full_isa = true;
       continue;
     }
     if (name == "-h" || name == "--help") {

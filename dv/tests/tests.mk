@@ -63,14 +63,17 @@ $(TESTS_DIR)/%.commits: $(TESTS_DIR)/%.elf $(TESTS_STAMP)
 # MODEL AGAINST SPIKE
 # Each program's log is replayed through the reference model. Runs listed
 # with --ref model accept the differences from Spike that the unit has by
-# design.
+# design, and runs listed with --full-isa use instructions beyond the
+# implemented list.
 MODEL_BUILD_DIR ?= build/$(BUILD)/unit-model
 TESTS_REPLAY := $(MODEL_BUILD_DIR)/kok_replay
 TESTS_MODEL_ONLY := $(shell awk '!/^\#/ && /--ref model/ {print $$1}' $(TESTS_SRC)/tests.list)
+TESTS_FULL_ISA := $(shell awk '!/^\#/ && /--full-isa/ {print $$1}' $(TESTS_SRC)/tests.list)
 
 define tests_replay_loop
 for t in $(TESTS_ALL); do \
   ref=""; case " $(TESTS_MODEL_ONLY) " in *" $$t "*) ref="--ref model";; esac; \
+  case " $(TESTS_FULL_ISA) " in *" $$t "*) ref="$$ref --full-isa";; esac; \
   if $(TESTS_REPLAY) --elf $(TESTS_DIR)/$$t.elf --commits $(TESTS_DIR)/$$t.commits \
       --vlen $(TESTS_VLEN) $$ref > $(TESTS_DIR)/$$t.replay 2>&1; then \
     pass=$$((pass + 1)); \
