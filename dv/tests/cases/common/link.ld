@@ -18,7 +18,6 @@ SECTIONS
   .bss (NOLOAD) : { *(.bss .bss.*) *(.sbss .sbss.*) } > RAM
   . = ALIGN(0x1000);
   _page_tables = .;
-  . = 0x80200000;
-  .testdata : { *(.testdata .testdata.*) } > RAM
+  .testdata 0x80200000 : { *(.testdata .testdata.*) } > RAM
   _end = .;
 }
