@@ -132,6 +132,45 @@ trap_entry:
   j test_exit
 
 record_trap:
+  // With demand paging on, a page fault in the 4K region maps its page
+  // and returns to the instruction, which resumes from vstart.
+  la t1, demand_paging
+  ld t1, 0(t1)
+  beqz t1, count_trap
+  li t1, CAUSE_LOAD_PAGE
+  beq t0, t1, map_page
+  li t1, CAUSE_STORE_PAGE
+  bne t0, t1, count_trap
+map_page:
+  csrr t1, mtval
+  srli t1, t1, 12
+  li t2, 0x80000
+  sub t2, t1, t2
+  li t0, 511
+  bgtu t2, t0, count_trap
+  slli t1, t1, 10
+  ori t1, t1, PTE_LEAF
+  slli t2, t2, 3
+  la t0, _page_tables
+  add t2, t2, t0
+  li t0, 2 * PAGE_SIZE
+  add t2, t2, t0
+  sd t1, 0(t2)
+  sfence.vma
+  csrr t2, vstart
+  csrr t2, mepc
+  la t1, trap_count
+  ld t2, 0(t1)
+  addi t2, t2, 1
+  sd t2, 0(t1)
+  ld t0, 0(sp)
+  ld t1, 8(sp)
+  ld t2, 16(sp)
+  csrrw sp, mscratch, sp
+  mret
+
+count_trap:
+  csrr t0, mcause
   la t1, trap_count
   ld t2, 0(t1)
   addi t2, t2, 1
@@ -180,6 +219,9 @@ trap_count:
   .globl trap_last
 trap_last:
   .dword 0, 0, 0
+  .globl demand_paging
+demand_paging:
+  .dword 0
 
   .bss
   .align 4
