@@ -11,6 +11,7 @@ namespace {
 
 constexpr uint32_t kOpcodeLoadFp = 0x07;
 constexpr uint32_t kOpcodeStoreFp = 0x27;
+constexpr uint32_t kOpcodeOpImm = 0x13;
 constexpr uint32_t kOpcodeOpV = 0x57;
 constexpr uint32_t kOpcodeSystem = 0x73;
 
@@ -329,6 +330,18 @@ void Parser::finalize() {
     e.insn = insn;
     e.context = context;
     e.flush = true;
+    log_.events.push_back(std::move(e));
+  }
+
+  // MEASUREMENT MARKS
+  if (opcode == kOpcodeOpImm && funct3 == 2 && rd == 0 && rs1 == 0 && !r.trap) {
+    Event e;
+    e.kind = EV_MARK;
+    e.line = r.line;
+    e.pc = r.pc;
+    e.insn = insn;
+    e.context = context;
+    e.mark = (insn >> 20) & 0x7ff;
     log_.events.push_back(std::move(e));
   }
 

@@ -23,6 +23,7 @@ enum EventKind {
   EV_CONTEXT,      // satp, privilege, SUM or MXR changed, or sfence.vma
   EV_VXSAT_READ,   // the core read vxsat (or vcsr)
   EV_VXSAT_WRITE,  // the core wrote vxsat (or vcsr)
+  EV_MARK,         // slti x0, x0, N opens measured region N, and N = 0 closes it
 };
 
 // Translation context in force for an event
@@ -66,6 +67,7 @@ struct Event {
   std::vector<RegWrite> vregs;
   std::vector<MemWrite> stores;  // vector element stores, or the scalar store
   bool flush = false;            // EV_CONTEXT caused by sfence.vma
+  unsigned mark = 0;             // EV_MARK region number
 
   // Spike saturated (EV_VECTOR), or the value read or written by the core
   bool vxsat = false;

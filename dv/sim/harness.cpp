@@ -225,6 +225,7 @@ void Harness::restart() {
   compare_needed_ = false;
   must_compare_ = false;
   probe_sent_ = false;
+  region_ = 0;
   invalidates_.clear();
   flush_valid_ = false;
   mmu_busy_ = false;
@@ -415,6 +416,11 @@ void Harness::process_transfers() {
     fail("dispatch_ready high while a trap response is offered");
   if (s.dispatch_fire) {
     if (slot_.junk) discarded_++;
+    if (region_ != 0 && !slot_.junk && !slot_.probe) {
+      if (!region_started_) region_start_ = cycle_;
+      region_started_ = true;
+      region_dispatches_++;
+    }
     slot_.valid = false;
     last_dispatch_cycle_ = cycle_;
     if (!wrong_path_.empty()) {
@@ -441,6 +447,7 @@ void Harness::process_transfers() {
     fail("no response for " + std::to_string(kStallLimit) + " cycles");
     hung_ = true;
   }
+  if (!pending_.empty() || s.busy || slot_.valid) region_quiet_since_ = cycle_ + 1;
 
   // MMU
   if (s.mmu_req_valid && mmu_busy_) fail("second MMU request raised before the response to the first");
@@ -639,6 +646,16 @@ void Harness::advance_player() {
       compare_needed_ = true;
     } else if (e.kind == EV_CONTEXT) {
       flush_needed_ = true;
+    } else if (e.kind == EV_MARK) {
+      // Regions start and end with the unit idle, and no gap is left
+      // between their dispatches.
+      if (!unit_idle() || !axi_->idle() || !invalidates_.empty()) return;
+      close_region();
+      region_ = e.mark;
+      region_started_ = false;
+      region_dispatches_ = 0;
+      region_axi_ = axi_->counts();
+      gap_ = 0;
     } else if (e.kind == EV_VXSAT_READ || e.kind == EV_VXSAT_WRITE) {
       if (!pending_.empty()) return;
       if (e.kind == EV_VXSAT_READ && spike_checks_ && e.vxsat != vxsat_)
@@ -671,7 +688,7 @@ bool Harness::dispatch_event(size_t index) {
     gap_--;
     return false;
   }
-  gap_ = chance(0.3) ? std::uniform_int_distribution<unsigned>(1, 4)(rng_) : 0;
+  gap_ = region_ == 0 && chance(0.3) ? std::uniform_int_distribution<unsigned>(1, 4)(rng_) : 0;
 
   // MODEL PREDICTION
   Dispatch d{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
@@ -949,6 +966,46 @@ void Harness::print_stats() {
     std::printf("stats: line buffer hit rate %.3f\n", double(counters_[5]) / double(lookups));
 }
 
+// MEASURED REGIONS
+void Harness::close_region() {
+  if (region_ == 0) return;
+  unsigned mark = region_;
+  region_ = 0;
+  std::string name = "region " + std::to_string(mark);
+  if (!region_started_) {
+    fail(name + " dispatched no instruction");
+    return;
+  }
+  uint64_t cycles = region_quiet_since_ - region_start_;
+  const AxiCounts& a = axi_->counts();
+  uint64_t beats = a.read_beats - region_axi_.read_beats;
+  double read_share = cycles ? double(beats) / double(cycles) : 0.0;
+  region_cycles_[mark] = cycles;
+  std::printf("%s: %" PRIu64 " cycles from the first dispatch to idle, %" PRIu64 " instructions, %" PRIu64
+              " AXI reads, R beats in %.1f%% of cycles\n",
+              name.c_str(), cycles, region_dispatches_, a.reads - region_axi_.reads, 100.0 * read_share);
+
+  auto limit = options_.mark_max_cycles.find(mark);
+  if (limit != options_.mark_max_cycles.end() && cycles > limit->second)
+    fail(name + " took " + std::to_string(cycles) + " cycles, target " + std::to_string(limit->second));
+  auto other = options_.mark_max_of.find(mark);
+  if (other != options_.mark_max_of.end()) {
+    auto measured = region_cycles_.find(other->second);
+    if (measured == region_cycles_.end())
+      fail(name + " is compared with region " + std::to_string(other->second) + ", which was not measured before it");
+    else if (cycles > measured->second)
+      fail(name + " took " + std::to_string(cycles) + " cycles, more than the " + std::to_string(measured->second) +
+           " of region " + std::to_string(other->second));
+  }
+  auto share = options_.mark_min_read.find(mark);
+  if (share != options_.mark_min_read.end() && read_share < share->second) {
+    char text[120];
+    std::snprintf(text, sizeof text, " had R beats in %.1f%% of cycles, target %.1f%%", 100.0 * read_share,
+                  100.0 * share->second);
+    fail(name + text);
+  }
+}
+
 int Harness::run() {
   std::string error = load();
   if (error.empty()) error = parse_commit_log(options_.commits, KOK_VLEN, image_.has_tohost ? image_.tohost : 0, log_);
@@ -992,6 +1049,13 @@ int Harness::run() {
   }
 
   if (!stopped() && cycle_ < options_.max_cycles) {
+    close_region();
+    std::vector<unsigned> targeted;
+    for (auto& m : options_.mark_max_cycles) targeted.push_back(m.first);
+    for (auto& m : options_.mark_max_of) targeted.push_back(m.first);
+    for (auto& m : options_.mark_min_read) targeted.push_back(m.first);
+    for (unsigned mark : targeted)
+      if (region_cycles_.count(mark) == 0) fail("region " + std::to_string(mark) + " has a target but was never measured");
     while (!compare_idle_state("end of log")) {
       drive_inputs();
       sample_and_clock();

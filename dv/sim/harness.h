@@ -37,6 +37,10 @@ struct Options {
   bool keep_going = false;  // report every error, not only the first
   bool model_only = false;  // Spike only supplies the program flow
   bool full_isa = false;    // the model executes every instruction it knows
+  // Limits on measured regions, by region number
+  std::map<unsigned, uint64_t> mark_max_cycles;
+  std::map<unsigned, unsigned> mark_max_of;  // no slower than that region
+  std::map<unsigned, double> mark_min_read;  // fraction of R beats per cycle
   uint64_t mem_base = 0x80000000;  // Spike's default memory
   uint64_t mem_size = 0x80000000;
   int argc = 0;  // command line, for the +verilator+ arguments
@@ -95,6 +99,7 @@ class Harness {
   bool translate(const Context& context, Sv39& mmu, uint64_t va, bool store, uint64_t& pa);
   void read_counters();
   void print_stats();
+  void close_region();
 
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   bool poisoned(uint64_t line, uint64_t salt, double rate) const;
@@ -207,6 +212,16 @@ class Harness {
   uint64_t bus_errors_seen_ = 0;
   std::vector<bool> errors_reported_;  // one per entry of AxiMemory::errors_sent()
   size_t errors_base_ = 0;             // entries from before the last reset
+
+  // measured region: first dispatch handshake to the first cycle with
+  // status_busy low and every response in
+  unsigned region_ = 0;
+  bool region_started_ = false;
+  uint64_t region_start_ = 0;
+  uint64_t region_quiet_since_ = 0;
+  uint64_t region_dispatches_ = 0;
+  AxiCounts region_axi_;
+  std::map<unsigned, uint64_t> region_cycles_;
 
   // registers that were still being written when the unit went idle
   uint64_t settle_since_ = UINT64_MAX;

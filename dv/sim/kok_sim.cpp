@@ -12,7 +12,8 @@ void usage() {
   std::printf(
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
-      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--vcd F] [--stats] [+verilator+...]\n");
+      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-of N:M] [--mark-min-read N:F]\n"
+      "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
 bool probability(const char* text, double& value) {
@@ -25,6 +26,16 @@ bool number(const char* text, uint64_t& value) {
   char* end;
   value = std::strtoull(text, &end, 0);
   return *end == 0 && *text != 0;
+}
+
+// Region number and limit, as N:LIMIT
+bool region_limit(const char* text, unsigned& region, std::string& limit) {
+  const char* colon = std::strchr(text, ':');
+  uint64_t n = 0;
+  if (colon == nullptr || !number(std::string(text, colon).c_str(), n) || n == 0 || n > 2047) return false;
+  region = unsigned(n);
+  limit = colon + 1;
+  return !limit.empty();
 }
 
 }  // namespace
@@ -97,6 +108,21 @@ int main(int argc, char** argv) {
       if (ok) {
         options.mem_size = std::strtoull(end + 1, &end, 0);
         ok = *end == 0 && options.mem_size > 0;
+      }
+    } else if (name == "--mark-max-cycles" || name == "--mark-max-of" || name == "--mark-min-read") {
+      unsigned region = 0;
+      std::string limit;
+      ok = region_limit(value, region, limit);
+      if (ok && name == "--mark-max-cycles") {
+        ok = number(limit.c_str(), n);
+        options.mark_max_cycles[region] = n;
+      } else if (ok && name == "--mark-max-of") {
+        ok = number(limit.c_str(), n) && n > 0;
+        options.mark_max_of[region] = unsigned(n);
+      } else if (ok) {
+        double share = 0;
+        ok = probability(limit.c_str(), share);
+        options.mark_min_read[region] = share;
       }
     } else if (name == "--reset-at") {
       ok = number(value, n);
