@@ -36,12 +36,21 @@ NARROW = ["vnsrl", "vnsra", "vnclipu", "vnclip"]
 REDUCE = ["vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu",
           "vredmax"]
 MASK_LOGIC = ["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"]
+
+# Arithmetic classes for --classes, each a set of FULL_BINARY names or a
+# group of steps of its own
+FIXED = ["vsaddu", "vsadd", "vssubu", "vssub", "vssrl", "vssra", "vaaddu", "vaadd", "vasubu",
+         "vasub", "vsmul"]
+MULTIPLY = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vmacc", "vnmsac", "vmadd", "vnmsub"]
+DIVIDE = ["vdivu", "vdiv", "vremu", "vrem"]
+CLASSES = ["alu", "fixed", "mul", "div", "widen", "mask"]
 SCRATCH_BYTES = 0x8000
 
 
 class Generator:
-    def __init__(self, seed, length, full=False):
+    def __init__(self, seed, length, full=False, classes=None):
         self.full = full
+        self.classes = classes or []
         self.rng = random.Random(seed)
         self.length = length
         self.lines = []
@@ -74,6 +83,9 @@ class Generator:
         tail = self.rng.choice(["tu", "ta"])
         mask = self.rng.choice(["mu", "ma"])
         vtype = f"e{self.sew}, {self.lmul}, {tail}, {mask}"
+        if self.classes:
+            self.set_edge_vl(vtype)
+            return
         pick = self.rng.random()
         if pick < 0.4:
             self.emit(f"vsetvli t1, s11, {vtype}")
@@ -82,6 +94,139 @@ class Generator:
         else:
             self.emit(f"li t0, {self.rng.randrange(0, 2200)}")
             self.emit(f"vsetvli t1, t0, {vtype}")
+
+    # vl of 0, 1, VLMAX - 1 and VLMAX as often as a random one
+    def set_edge_vl(self, vtype):
+        pick = self.rng.randrange(5)
+        if pick == 0:
+            self.emit(f"vsetivli t1, 0, {vtype}")
+        elif pick == 1:
+            self.emit(f"vsetivli t1, 1, {vtype}")
+        elif pick == 2:
+            self.emit(f"vsetvli t1, s11, {vtype}")
+        elif pick == 3:
+            self.emit(f"vsetvli t1, s11, {vtype}")
+            self.emit("addi t1, t1, -1")
+            self.emit(f"vsetvli t1, t1, {vtype}")
+        else:
+            self.emit(f"li t0, {self.rng.randrange(0, 2200)}")
+            self.emit(f"vsetvli t1, t0, {vtype}")
+
+    def binary_from(self, names):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        name = rng.choice(names)
+        if name in NO_SEW64 and self.sew == 64 and rng.random() < 0.9:
+            return
+        form = rng.choice(FULL_BINARY[name])
+        vd = self.group(lmul)
+        vs2 = self.group(lmul, allow_v0=True)
+        suffix = self.mask_suffix(vd)
+        x = rng.choice(SCALARS)
+        if form == "v":
+            self.emit(f"{name}.vv v{vd}, v{vs2}, v{self.group(lmul, allow_v0=True)}{suffix}")
+        elif form == "x":
+            order = f"{x}, v{vs2}" if name in ("vmacc", "vnmsac", "vmadd", "vnmsub") else f"v{vs2}, {x}"
+            self.emit(f"{name}.vx v{vd}, {order}{suffix}")
+        else:
+            imm = rng.randrange(32) if name in FULL_UNSIGNED_IMM else rng.randrange(-16, 16)
+            self.emit(f"{name}.vi v{vd}, v{vs2}, {imm}{suffix}")
+
+    def read_vxsat(self):
+        self.emit("csrr a1, vxsat")
+        self.emit("add s8, s8, a1")
+        if self.rng.random() < 0.5:
+            self.emit("csrwi vxsat, 0")
+
+    def widen_step(self):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        if self.sew > 32 or lmul > 2:
+            if rng.random() < 0.9:
+                return
+        x = rng.choice(SCALARS)
+        vd = self.group(min(lmul + 1, 3))
+        vs2 = self.group(lmul, allow_v0=True)
+        suffix = self.mask_suffix(vd)
+        choice = rng.randrange(9)
+        if choice == 0:
+            self.emit(f"{rng.choice(WIDEN)}.vv v{vd}, v{vs2}, v{self.group(lmul, allow_v0=True)}{suffix}")
+        elif choice == 1:
+            self.emit(f"{rng.choice(WIDEN)}.vx v{vd}, v{vs2}, {x}{suffix}")
+        elif choice == 2:
+            self.emit(f"{rng.choice(WIDEN_WIDE)}.wv v{vd}, v{self.group(min(lmul + 1, 3))}, v{vs2}{suffix}")
+        elif choice == 3:
+            self.emit(f"{rng.choice(WIDEN_WIDE)}.wx v{vd}, v{self.group(min(lmul + 1, 3))}, {x}{suffix}")
+        elif choice == 4:
+            self.emit(f"{rng.choice(WIDEN_MACC)}.vv v{vd}, v{vs2}, v{self.group(lmul, allow_v0=True)}{suffix}")
+        elif choice == 5:
+            self.emit(f"{rng.choice(WIDEN_MACC + ['vwmaccus'])}.vx v{vd}, {x}, v{vs2}{suffix}")
+        elif choice in (6, 7):
+            vd = self.group(lmul)
+            suffix = self.mask_suffix(vd)
+            name = rng.choice(["vnsrl", "vnsra"])
+            form = rng.choice(["wv", "wx", "wi"])
+            second = {"wv": f"v{self.group(lmul, allow_v0=True)}", "wx": x,
+                      "wi": str(rng.randrange(32))}[form]
+            self.emit(f"{name}.{form} v{vd}, v{self.group(min(lmul + 1, 3))}, {second}{suffix}")
+        else:
+            factor = rng.choice([2, 4, 8])
+            vd = self.group(lmul)
+            vs2 = self.group(lmul - factor.bit_length() + 1, allow_v0=True)
+            self.emit(f"{rng.choice(['vzext', 'vsext'])}.vf{factor} v{vd}, v{vs2}{self.mask_suffix(vd)}")
+
+    def fixed_step(self):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        pick = rng.random()
+        if pick < 0.1:
+            self.emit(f"csrwi vxrm, {rng.randrange(4)}")
+        elif pick < 0.3 and (self.sew <= 32 and lmul <= 2 or rng.random() < 0.1):
+            vd = self.group(lmul)
+            suffix = self.mask_suffix(vd)
+            form = rng.choice(["wv", "wx", "wi"])
+            second = {"wv": f"v{self.group(lmul, allow_v0=True)}", "wx": rng.choice(SCALARS),
+                      "wi": str(rng.randrange(32))}[form]
+            self.emit(f"{rng.choice(['vnclipu', 'vnclip'])}.{form} v{vd}, "
+                      f"v{self.group(min(lmul + 1, 3))}, {second}{suffix}")
+        else:
+            self.binary_from(FIXED)
+        if rng.random() < 0.3:
+            self.read_vxsat()
+
+    def mask_step(self):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        pick = rng.randrange(6)
+        if pick < 2:
+            self.full_step_kind(1)
+        elif pick == 2:
+            self.full_step_kind(2)
+        elif pick == 3:
+            self.full_step_kind(7)
+        elif pick == 4:
+            vd = self.group(lmul)
+            self.emit(f"vid.v v{vd}{self.mask_suffix(vd)}")
+        else:
+            self.emit(f"vmv.s.x v{rng.randrange(32)}, {rng.choice(SCALARS)}")
+
+    def class_step(self):
+        name = self.rng.choice(self.classes)
+        if name == "alu":
+            if self.rng.random() < 0.7:
+                self.arithmetic()
+            else:
+                self.merge()
+        elif name == "fixed":
+            self.fixed_step()
+        elif name == "mul":
+            self.binary_from(MULTIPLY)
+        elif name == "div":
+            self.binary_from(DIVIDE)
+        elif name == "widen":
+            self.widen_step()
+        else:
+            self.mask_step()
 
     def arithmetic(self):
         lmul = LMUL_LOG2[self.lmul]
@@ -143,10 +288,12 @@ class Generator:
         self.emit(f"{op}{eew}.v v{vd}, (t2){suffix}")
 
     def full_step(self):
+        self.full_step_kind(self.rng.randrange(14))
+
+    def full_step_kind(self, kind):
         rng = self.rng
         lmul = LMUL_LOG2[self.lmul]
         sew = self.sew
-        kind = rng.randrange(14)
         x = rng.choice(SCALARS)
         if kind == 0:
             name = rng.choice(sorted(FULL_BINARY))
@@ -349,6 +496,18 @@ class Generator:
         self.set_vtype()
         for _ in range(self.length):
             pick = self.rng.random()
+            if self.classes:
+                if pick < 0.08:
+                    self.set_vtype()
+                elif pick < 0.12:
+                    self.scalar_move()
+                elif pick < 0.17:
+                    self.memory(store=False)
+                elif pick < 0.22:
+                    self.memory(store=True)
+                else:
+                    self.class_step()
+                continue
             if self.full and pick < 0.5:
                 self.full_step()
             elif pick < 0.08:
@@ -385,10 +544,17 @@ def main():
     parser.add_argument("--length", type=int, default=400)
     parser.add_argument("--full", action="store_true",
                         help="also use instructions the unit does not implement yet")
+    parser.add_argument("--classes", default="",
+                        help="comma-separated arithmetic classes, from " + ", ".join(CLASSES) +
+                        ", with vl drawn from 0, 1, VLMAX - 1 and VLMAX as often as at random")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    classes = [c for c in args.classes.split(",") if c]
+    for name in classes:
+        if name not in CLASSES:
+            parser.error(f"unknown class {name}")
     with open(args.out, "w") as handle:
-        handle.write(Generator(args.seed, args.length, args.full).program())
+        handle.write(Generator(args.seed, args.length, args.full, classes).program())
 
 
 if __name__ == "__main__":
