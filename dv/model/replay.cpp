@@ -321,13 +321,14 @@ class Replay {
       }
       if (!found) error(std::string(where) + "scalar result not in log");
     }
-    if (r.vxsat && !vxsat_) {
-      bool logged_sat = false;
-      for (auto& [csr, value] : c.csrwrites) {
-        if ((csr == kVxsat && (value & 1)) || (csr == kVcsr && (value & 1))) logged_sat = true;
-      }
-      if (!logged_sat) error(std::string(where) + "model saturated, Spike did not");
+    // Spike logs a vxsat write on every instruction that saturates, even
+    // with vxsat already set.
+    bool logged_sat = false;
+    for (auto& [csr, value] : c.csrwrites) {
+      if ((csr == kVxsat && (value & 1)) || (csr == kVcsr && (value & 1))) logged_sat = true;
     }
+    if (r.vxsat && !logged_sat) error(std::string(where) + "model saturated, Spike did not");
+    if (!r.vxsat && logged_sat) error(std::string(where) + "Spike saturated, the model did not");
   }
 
   // The trapping instruction is absent from the log. The handler reads mcause,
