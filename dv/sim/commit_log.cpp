@@ -342,6 +342,8 @@ void Parser::finalize() {
     e.insn = insn;
     e.context = context;
     e.mark = (insn >> 20) & 0x7ff;
+    e.rs1 = x_[10];  // a0 and a1 may name an address range for the region
+    e.rs2 = x_[11];
     log_.events.push_back(std::move(e));
   }
 

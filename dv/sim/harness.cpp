@@ -41,6 +41,9 @@ enum CounterIndex {
   CNT_CYCLES = 0,
   CNT_INSTRUCTIONS = 1,
   CNT_TRAPS = 3,
+  CNT_HITS = 5,
+  CNT_ALLOCATIONS = 8,
+  CNT_EVICTIONS = 9,
   CNT_AXI_READS = 12,
   CNT_AXI_WRITES = 13,
   CNT_BUS_ERRORS = 14,
@@ -231,6 +234,7 @@ void Harness::restart() {
   mmu_busy_ = false;
   mmu_context_valid_ = false;
   tours_.clear();
+  for (auto& count : trace_events_) count = 0;
   held_ = Sample();
   responses_ = traps_ = mmu_requests_ = 0;
   bus_errors_seen_ = 0;
@@ -507,7 +511,20 @@ void Harness::process_transfers() {
     spike_bytes_.clear();
   }
 
+  // REGION FIGURES
+  joins_now_ = s.counter_value;
+  if (region_ != 0) {
+    if (s.axi.arvalid && top_->axi_arready && region_lines_.count(s.axi.araddr / AxiMemory::kLineBytes))
+      region_range_reads_++;
+    if (s.trace_valid && s.trace_kind == 1 && region_lines_.count(s.trace_line)) region_range_hits_++;
+    if (options_.mark_no_memory.count(region_) && ((s.axi.arvalid && top_->axi_arready) ||
+                                                   (s.axi.awvalid && top_->axi_awready)))
+      fail("region " + std::to_string(region_) + " must not access memory but " +
+           (s.axi.arvalid ? "reads " + hex(s.axi.araddr) : "writes " + hex(s.axi.awaddr)));
+  }
+
   // TRACE
+  if (s.trace_valid && s.trace_kind < 3) trace_events_[s.trace_kind]++;
   if (s.trace_valid) {
     auto it = tours_.find(s.trace_line);
     if (s.trace_kind == 0) {
@@ -651,11 +668,7 @@ void Harness::advance_player() {
       // between their dispatches.
       if (!unit_idle() || !axi_->idle() || !invalidates_.empty()) return;
       close_region();
-      region_ = e.mark;
-      region_started_ = false;
-      region_dispatches_ = 0;
-      region_axi_ = axi_->counts();
-      gap_ = 0;
+      open_region(e);
     } else if (e.kind == EV_VXSAT_READ || e.kind == EV_VXSAT_WRITE) {
       if (!pending_.empty()) return;
       if (e.kind == EV_VXSAT_READ && spike_checks_ && e.vxsat != vxsat_)
@@ -689,6 +702,15 @@ bool Harness::dispatch_event(size_t index) {
     return false;
   }
   gap_ = region_ == 0 && chance(0.3) ? std::uniform_int_distribution<unsigned>(1, 4)(rng_) : 0;
+
+  // INDEXED ELEMENTS OF A REGION
+  // Active elements are counted from the model's v0 before the instruction.
+  bool indexed_load = is_vector_load(e.insn) && ((e.insn >> 26) & 1) == 1;
+  if (region_ != 0 && indexed_load && !e.trap) {
+    bool masked = ((e.insn >> 25) & 1) == 0;
+    for (uint32_t i = e.vstart; i < e.vl; i++)
+      if (!masked || ((model_->vreg(0)[i / 8] >> (i % 8)) & 1)) region_indexed_elements_++;
+  }
 
   // MODEL PREDICTION
   Dispatch d{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
@@ -1004,6 +1026,66 @@ void Harness::close_region() {
                   100.0 * share->second);
     fail(name + text);
   }
+
+  // MEMORY FIGURES
+  // A random 64-bit gather needs one line per element, so the bus bound is
+  // the lines per cycle that the R channel carries.
+  auto gather = options_.mark_gather.find(mark);
+  if (gather != options_.mark_gather.end()) {
+    double bound = double(sizeof(top_->axi_rdata)) / double(AxiMemory::kLineBytes);
+    double rate = cycles ? double(region_indexed_elements_) / double(cycles) : 0.0;
+    report_figure(name + ": " + std::to_string(region_indexed_elements_) + " indexed elements, elements per cycle",
+                  rate, gather->second * bound);
+  }
+  auto hits = options_.mark_hit_rate.find(mark);
+  if (hits != options_.mark_hit_rate.end()) {
+    uint64_t joins = joins_now_ - region_joins_;
+    uint64_t lookups = region_range_hits_ + region_range_reads_ + joins;
+    std::printf("%s: range of %zu lines, %" PRIu64 " hits, %" PRIu64 " reads, %" PRIu64 " joins\n", name.c_str(),
+                region_lines_.size(), region_range_hits_, region_range_reads_, joins);
+    if (region_lines_.empty() || lookups == 0)
+      fail(name + " has a hit-rate target but saw no lookup of its range");
+    else
+      report_figure(name + ": line buffer hit rate of the range", double(region_range_hits_) / double(lookups),
+                    hits->second);
+  }
+  if (options_.mark_no_memory.count(mark))
+    std::printf("%s: no memory access, as required\n", name.c_str());
+}
+
+void Harness::open_region(const Event& e) {
+  region_ = e.mark;
+  region_started_ = false;
+  region_dispatches_ = 0;
+  region_axi_ = axi_->counts();
+  gap_ = 0;
+  region_indexed_elements_ = 0;
+  region_range_hits_ = 0;
+  region_range_reads_ = 0;
+  region_joins_ = joins_now_;
+  region_lines_.clear();
+  if (options_.mark_hit_rate.count(e.mark)) {
+    for (uint64_t va = e.rs1 & ~uint64_t(AxiMemory::kLineBytes - 1); va < e.rs1 + e.rs2;
+         va += AxiMemory::kLineBytes) {
+      uint64_t pa;
+      if (!translate(e.context, *spike_mmu_, va, false, pa)) {
+        fail("region " + std::to_string(e.mark) + " names " + hex(va) + ", which does not translate");
+        return;
+      }
+      region_lines_.insert(pa / AxiMemory::kLineBytes);
+    }
+  }
+}
+
+// A figure below its target is printed and counted, and does not fail the run.
+void Harness::report_figure(const std::string& text, double value, double target) {
+  if (target <= 0) {
+    std::printf("figure %s %.3f, for information\n", text.c_str(), value);
+    return;
+  }
+  bool met = value >= target;
+  if (!met) targets_missed_++;
+  std::printf("figure %s %.3f, target %.3f, %s\n", text.c_str(), value, target, met ? "met" : "missed");
 }
 
 int Harness::run() {
@@ -1054,6 +1136,9 @@ int Harness::run() {
     for (auto& m : options_.mark_max_cycles) targeted.push_back(m.first);
     for (auto& m : options_.mark_max_of) targeted.push_back(m.first);
     for (auto& m : options_.mark_min_read) targeted.push_back(m.first);
+    for (auto& m : options_.mark_gather) targeted.push_back(m.first);
+    for (auto& m : options_.mark_hit_rate) targeted.push_back(m.first);
+    for (unsigned m : options_.mark_no_memory) targeted.push_back(m);
     for (unsigned mark : targeted)
       if (region_cycles_.count(mark) == 0) fail("region " + std::to_string(mark) + " has a target but was never measured");
     while (!compare_idle_state("end of log")) {
@@ -1074,6 +1159,24 @@ int Harness::run() {
                            {CNT_AXI_READS, a.reads - axi_base_.reads},
                            {CNT_AXI_WRITES, a.writes - axi_base_.writes},
                            {CNT_TLB_MISSES, mmu_requests_}};
+    // The trace must report every allocation, hit and eviction.
+    struct {
+      unsigned index;
+      uint64_t traced;
+    } trace_counts[] = {{CNT_ALLOCATIONS, trace_events_[0]},
+                        {CNT_HITS, trace_events_[1]},
+                        {CNT_EVICTIONS, trace_events_[2]}};
+    for (auto& c : trace_counts)
+      if (counters_[c.index] != c.traced)
+        fail(std::string("counter ") + kCounterNames[c.index] + " = " + std::to_string(counters_[c.index]) +
+             ", trace port reported " + std::to_string(c.traced));
+    uint64_t classified = tour_classes_[0] + tour_classes_[1] + tour_classes_[2] + tour_classes_[3];
+    if (classified != trace_events_[2])
+      fail(std::to_string(trace_events_[2]) + " evictions traced but " + std::to_string(classified) +
+           " tours classified");
+    if (trace_events_[0] > 0)
+      std::printf("tours: NTNS %" PRIu64 " NTS %" PRIu64 " TNS %" PRIu64 " TS %" PRIu64 ", %zu lines still resident\n",
+                  tour_classes_[0], tour_classes_[1], tour_classes_[2], tour_classes_[3], tours_.size());
     for (auto& c : expected_counts)
       if (counters_[c.index] != c.expected)
         fail(std::string("counter ") + kCounterNames[c.index] + " = " + std::to_string(counters_[c.index]) +
@@ -1102,8 +1205,9 @@ int Harness::run() {
     return 1;
   }
   std::printf("kok_sim: PASS %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles, %" PRIu64
-              " state compares%s%s\n",
+              " state compares%s%s%s\n",
               dispatched_, traps_, cycle_, compares_,
+              targets_missed_ ? (", " + std::to_string(targets_missed_) + " figure targets missed").c_str() : "",
 #ifdef KOK_SIM_BACKDOOR
               "",
 #else

@@ -4,6 +4,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <random>
 #include <string>
 #include <vector>
@@ -41,6 +42,10 @@ struct Options {
   std::map<unsigned, uint64_t> mark_max_cycles;
   std::map<unsigned, unsigned> mark_max_of;  // no slower than that region
   std::map<unsigned, double> mark_min_read;  // fraction of R beats per cycle
+  // Memory figures of regions, reported against their target without failing
+  std::map<unsigned, double> mark_gather;    // indexed elements per cycle, as a fraction of the bus bound
+  std::map<unsigned, double> mark_hit_rate;  // hits of the range named by a0 and a1 at the mark
+  std::set<unsigned> mark_no_memory;         // no AR or AW while the region is open
   uint64_t mem_base = 0x80000000;  // Spike's default memory
   uint64_t mem_size = 0x80000000;
   int argc = 0;  // command line, for the +verilator+ arguments
@@ -100,6 +105,8 @@ class Harness {
   void read_counters();
   void print_stats();
   void close_region();
+  void open_region(const Event& e);
+  void report_figure(const std::string& text, double value, double target);
 
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   bool poisoned(uint64_t line, uint64_t salt, double rate) const;
@@ -163,7 +170,7 @@ class Harness {
   Walk mmu_walk_{};
   bool resp_ready_ = false;
   bool mmu_req_ready_ = false;
-  unsigned counter_index_ = 0;
+  unsigned counter_index_ = 7;  // CNT_JOINS, sampled every cycle for the regions
 
   // reset
   uint64_t cycle_ = 0;
@@ -208,6 +215,7 @@ class Harness {
   };
   std::map<uint64_t, Tour> tours_;
   uint64_t tour_classes_[4] = {};  // NTNS, NTS, TNS, TS
+  uint64_t trace_events_[3] = {};  // allocations, hits, evictions since reset
   uint64_t tours_replaced_ = 0;
   uint64_t bus_errors_seen_ = 0;
   std::vector<bool> errors_reported_;  // one per entry of AxiMemory::errors_sent()
@@ -222,6 +230,13 @@ class Harness {
   uint64_t region_dispatches_ = 0;
   AxiCounts region_axi_;
   std::map<unsigned, uint64_t> region_cycles_;
+  uint64_t region_indexed_elements_ = 0;
+  std::set<uint64_t> region_lines_;  // physical lines of the range named at the mark
+  uint64_t region_range_hits_ = 0;
+  uint64_t region_range_reads_ = 0;
+  uint64_t region_joins_ = 0;  // CNT_JOINS when the region opened
+  uint64_t joins_now_ = 0;     // CNT_JOINS as sampled in this cycle
+  unsigned targets_missed_ = 0;
 
   // registers that were still being written when the unit went idle
   uint64_t settle_since_ = UINT64_MAX;

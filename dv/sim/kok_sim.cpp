@@ -13,6 +13,7 @@ void usage() {
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
       "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-of N:M] [--mark-min-read N:F]\n"
+      "               [--mark-gather N:F] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
@@ -124,6 +125,16 @@ int main(int argc, char** argv) {
         ok = probability(limit.c_str(), share);
         options.mark_min_read[region] = share;
       }
+    } else if (name == "--mark-gather" || name == "--mark-hit-rate") {
+      unsigned region = 0;
+      std::string limit;
+      double share = 0;
+      ok = region_limit(value, region, limit) && probability(limit.c_str(), share);
+      if (name == "--mark-gather") options.mark_gather[region] = share;
+      else options.mark_hit_rate[region] = share;
+    } else if (name == "--mark-no-memory") {
+      ok = number(value, n) && n > 0 && n < 2048;
+      options.mark_no_memory.insert(unsigned(n));
     } else if (name == "--reset-at") {
       ok = number(value, n);
       options.reset_at = int64_t(n);
