@@ -176,6 +176,8 @@ for i in "${!names[@]}"; do
     report "$label" 0 1 "exit $status, log $log"
   fi
   show_tail "$log"
+  # Measured figures are shown whether or not they meet their target.
+  grep -E '^figure ' "$log" | sed 's/^/       /'
 done
 
 # Every name given in TESTS must have run.
