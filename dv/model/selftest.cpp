@@ -531,6 +531,139 @@ void test_memory(unsigned vlen) {
   check(r.kind == kok::RESP_TRAP && r.vstart == 0, "fault-only-first at element 0 traps" + tag);
 }
 
+// Any memory form: nf fields, mop 0 unit, 1 unordered, 2 strided, 3 ordered
+uint32_t vmem(bool store, unsigned eew, unsigned vd, bool vm, unsigned vs2_or_lumop, unsigned mop,
+              unsigned fields = 1) {
+  return ((fields - 1) << 29) | (mop << 26) | (static_cast<unsigned>(vm) << 25) |
+         (vs2_or_lumop << 20) | (10u << 15) | (width_code(eew) << 12) | (vd << 7) |
+         (store ? 0x27u : 0x07u);
+}
+
+// Strided, indexed, segment, whole-register and mask forms, with elements
+// that straddle lines and pages, which Spike cannot check
+void test_memory_forms(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  map_pages(b);
+  b.model.set_full_isa(true);
+  const uint64_t base = 0x80020000;
+  for (unsigned i = 0; i < 4096; ++i) b.mem.bytes[base + i] = static_cast<uint8_t>(i * 13 + 5);
+
+  // strided elements straddling lines
+  kok::Dispatch d = dispatch(vmem(false, 32, 8, true, 11, 2), vtype(32, 0), 4, base + 3);
+  d.rs2 = 61;
+  kok::Response r = b.model.execute(d);
+  bool ok = is_done(r);
+  for (unsigned i = 0; i < 4; ++i) ok = ok && b.elem(8, 32, i) == b.mem.read_bytes(base + 3 + 61 * i, 4);
+  check(ok, "vlse32 straddling lines" + tag);
+
+  // negative stride store with element 1 split across pages mapped apart
+  for (unsigned i = 0; i < 3; ++i) b.set_elem(9, 64, i, 0x0102030405060708ull * (i + 1));
+  d = dispatch(vmem(true, 64, 9, true, 11, 2), vtype(64, 0), 3, 0x80030000 + 0x40 - 2);
+  d.rs2 = static_cast<uint64_t>(-0x40);
+  r = b.model.execute(d);
+  uint64_t element1 = 0x0102030405060708ull * 2;
+  check(is_done(r) && b.mem.read_bytes(0x8002fffe, 2) == (element1 & 0xffff) &&
+            b.mem.read_bytes(0x90000000, 6) == (element1 >> 16) &&
+            b.mem.read_bytes(0x9000003e, 8) == 0x0102030405060708ull,
+        "vsse64 negative stride, element split across pages" + tag);
+
+  // gather: index EEW 8 at data EEW 64, element 2 split across pages mapped apart
+  b.set_reg(2, {0x00, 0x10, 0xfa, 0x08});
+  for (unsigned i = 0; i < 8; ++i) b.mem.bytes[0x90000000 + i] = static_cast<uint8_t>(0xc0 + i);
+  b.fill_reg(16, 0x77);
+  d = dispatch(vmem(false, 8, 16, true, 2, 1), vtype(64, 1), 4, 0x8002ff00);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 64, 0) == b.mem.read_bytes(0x8002ff00, 8) &&
+            b.elem(16, 64, 2) == (b.mem.read_bytes(0x8002fffa, 6) | (0xc1c0ull << 48)) &&
+            b.elem(16, 64, 3) == b.mem.read_bytes(0x8002ff08, 8),
+        "vluxei8 at SEW 64, element split across pages" + tag);
+
+  // gather fault on the second page of a split element
+  b.set_reg(2, {0x00, 0x00, 0x04, 0x00, 0xfe, 0x0f, 0x00, 0x00});
+  b.fill_reg(17, 0x55);
+  d = dispatch(vmem(false, 16, 17, true, 2, 3), vtype(32, 0), 4, 0x80030000 + 0x10);
+  d.rs1 = 0x80030000;
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_LOAD_PAGE_FAULT && r.vstart == 2 &&
+            r.tval == 0x80031000 && b.elem(17, 32, 1) == b.mem.read_bytes(0x90000004, 4) &&
+            b.elem(17, 32, 2) == 0x55555555,
+        "vloxei16 fault on the second page of element 2" + tag);
+
+  // ordered scatter with a repeated address keeps the last element
+  b.set_reg(3, {0x10, 0x00, 0x10, 0x00});
+  b.set_elem(18, 16, 0, 0xaaaa);
+  b.set_elem(18, 16, 1, 0xbbbb);
+  d = dispatch(vmem(true, 8, 18, true, 3, 3), vtype(16, 0), 4, base + 0x800);
+  r = b.model.execute(d);
+  check(is_done(r) && b.mem.read_bytes(base + 0x810, 2) == 0 && b.mem.read_bytes(base + 0x800, 2) == 0,
+        "vsoxei8 with indices 0x10 and 0 in element order" + tag);
+  b.set_reg(3, {0x10, 0x10, 0x10});
+  b.set_elem(18, 16, 2, 0xcccc);
+  d = dispatch(vmem(true, 8, 18, true, 3, 3), vtype(16, 0), 3, base + 0x800);
+  r = b.model.execute(d);
+  check(is_done(r) && b.mem.read_bytes(base + 0x810, 2) == 0xcccc, "vsoxei8 duplicates, last wins" + tag);
+
+  // segment load, field 1 of segment 2 straddles into the invalid page
+  b.fill_reg(20, 0x11);
+  b.fill_reg(21, 0x22);
+  b.fill_reg(22, 0x33);
+  d = dispatch(vmem(false, 16, 20, true, 0, 0, 3), vtype(16, 0), 4, 0x80031000 - 15);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.vstart == 2 && r.tval == 0x80031000 &&
+            b.elem(20, 16, 2) == b.mem.read_bytes(0x80031000 - 15 + 12, 2) &&
+            b.elem(21, 16, 2) == 0x2222 && b.elem(21, 16, 1) == b.mem.read_bytes(0x80031000 - 15 + 8, 2) &&
+            b.elem(22, 16, 2) == 0x3333,
+        "vlseg3e16 faults in field 1 of segment 2, field 0 kept" + tag);
+
+  // segment store stops before the faulting field
+  unsigned writes = b.mem.writes;
+  d = dispatch(vmem(true, 16, 20, true, 0, 0, 3), vtype(16, 0), 4, 0x80035000 - 15);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_TRAP && r.cause == kok::CAUSE_STORE_PAGE_FAULT && r.vstart == 2 &&
+            r.tval == 0x80035000 && b.mem.writes - writes == 14,
+        "vsseg3e16 stops at field 1 of segment 2" + tag);
+
+  // fault-only-first segment trims to the faulting segment
+  b.fill_reg(21, 0x22);
+  d = dispatch(vmem(false, 16, 20, true, 0x10, 0, 3), vtype(16, 0), 4, 0x80031000 - 15);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_VL && r.data == 2 && b.elem(21, 16, 2) == 0x2222, "vlseg3e16ff trims to 2" + tag);
+
+  // whole-register load with vill set uses every byte
+  d = dispatch(vmem(false, 64, 24, true, 8, 0, 2), vtype(8, 0), 0, base);
+  d.vill = true;
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(25, 8, b.vlenb - 1) == b.mem.read8(base + 2 * b.vlenb - 1),
+        "vl2re64 with vill set" + tag);
+  d = dispatch(vmem(true, 8, 24, true, 8, 0, 2), vtype(8, 0), 0, base + 0x800 + 1);
+  d.vill = true;
+  d.vstart = 3;
+  writes = b.mem.writes;
+  r = b.model.execute(d);
+  check(is_done(r) && b.mem.writes - writes == 2 * b.vlenb - 3, "vs2r from vstart 3, misaligned" + tag);
+
+  // mask load moves ceil(vl / 8) bytes
+  b.fill_reg(26, 0x99);
+  d = dispatch(vmem(false, 8, 26, true, 0xb, 0), vtype(64, 3), 17, base);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(26, 8, 2) == b.mem.read8(base + 2) && b.elem(26, 8, 3) == 0x99, "vlm.v evl" + tag);
+
+  // illegal forms
+  d = dispatch(vmem(false, 64, 8, true, 2, 1), vtype(8, 3), 4, base);
+  check(is_illegal(b.model.execute(d), d), "index EMUL 64 is illegal" + tag);
+  d = dispatch(vmem(false, 32, 8, true, 8, 1, 2), vtype(32, 0), 4, base);
+  check(is_illegal(b.model.execute(d), d), "indexed segment over its index" + tag);
+  d = dispatch(vmem(false, 32, 8, true, 0, 0, 3), vtype(32, 2), 4, base);
+  check(is_illegal(b.model.execute(d), d), "three fields at EMUL 4" + tag);
+  d = dispatch(vmem(false, 32, 28, true, 0, 0, 5), vtype(32, 0), 4, base);
+  check(is_illegal(b.model.execute(d), d), "segment past v31" + tag);
+  d = dispatch(vmem(false, 8, 8, true, 8, 0, 3), vtype(8, 0), 4, base);
+  check(is_illegal(b.model.execute(d), d), "vl3re8 is reserved" + tag);
+  d = dispatch(vmem(false, 8, 8, false, 0xb, 0), vtype(8, 0), 4, base);
+  check(is_illegal(b.model.execute(d), d), "masked vlm.v is reserved" + tag);
+}
+
 // Random masked vadd.vv against a direct computation
 void test_random(unsigned vlen, unsigned seed) {
   Bench b(vlen);
@@ -574,6 +707,7 @@ int main(int argc, char** argv) {
     test_arithmetic(vlen);
     test_illegal(vlen);
     test_memory(vlen);
+    test_memory_forms(vlen);
     test_random(vlen, seed);
   }
   std::printf("selftest: %u passed, %u failed\n", passed, failed);
