@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "kok_model.h"
+#include "kok_model_arith.h"
 
 namespace {
 
@@ -697,12 +698,142 @@ void test_random(unsigned vlen, unsigned seed) {
 
 }  // namespace
 
+// ELEMENT ARITHMETIC
+// Values worked by hand from the fixed-point, multiply and divide rules of
+// RVV 1.0, independent of Spike.
+void test_element_arithmetic() {
+  using kok::Alu;
+  namespace arith = kok::arith;
+  bool sat = false;
+
+  // roundoff of 11, 10 and 14 shifted right by 2 under rnu, rne, rdn, rod
+  const unsigned expect_11[] = {3, 3, 2, 3};
+  const unsigned expect_10[] = {3, 2, 2, 3};
+  const unsigned expect_14[] = {4, 4, 3, 3};
+  for (unsigned mode = 0; mode < 4; ++mode) {
+    std::string tag = " vxrm " + std::to_string(mode);
+    check(arith::round_shift_unsigned(11, 2, mode) == expect_11[mode], "roundoff 11 >> 2" + tag);
+    check(arith::round_shift_unsigned(10, 2, mode) == expect_10[mode], "roundoff 10 >> 2" + tag);
+    check(arith::round_shift_unsigned(14, 2, mode) == expect_14[mode], "roundoff 14 >> 2" + tag);
+    check(arith::round_shift_unsigned(12, 2, mode) == 3, "roundoff 12 >> 2 is exact" + tag);
+    check(arith::binary(Alu::kSsrl, 11, 2, 8, mode, sat) == expect_11[mode], "vssrl 11 by 2" + tag);
+  }
+
+  // averaging: 5 + 2 and -5 + 2 halved, 2 - 5 halved unsigned
+  const uint64_t aadd[] = {4, 4, 3, 3};
+  const uint64_t aadd_negative[] = {0xff, 0xfe, 0xfe, 0xff};
+  for (unsigned mode = 0; mode < 4; ++mode) {
+    std::string tag = " vxrm " + std::to_string(mode);
+    check(arith::binary(Alu::kAaddu, 5, 2, 8, mode, sat) == aadd[mode], "vaaddu 5, 2" + tag);
+    check(arith::binary(Alu::kAadd, 0xfb, 2, 8, mode, sat) == aadd_negative[mode], "vaadd -5, 2" + tag);
+  }
+  check(arith::binary(Alu::kAsubu, 2, 5, 8, 0, sat) == 0xff, "vasubu 2 - 5 rnu is -1");
+  check(arith::binary(Alu::kAsub, 0x80, 0x7f, 8, 2, sat) == 0x80, "vasub -128 - 127 rdn has no overflow");
+  check(!sat, "averaging never saturates");
+
+  // saturation
+  struct {
+    Alu alu;
+    uint64_t a, b, expected;
+    const char* name;
+  } saturating[] = {
+      {Alu::kSadd, 0x7fff, 1, 0x7fff, "vsadd max + 1"},
+      {Alu::kSadd, 0x8000, 0xffff, 0x8000, "vsadd min - 1"},
+      {Alu::kSaddu, 0xffff, 1, 0xffff, "vsaddu max + 1"},
+      {Alu::kSsubu, 0, 1, 0, "vssubu 0 - 1"},
+      {Alu::kSsub, 0x8000, 1, 0x8000, "vssub min - 1"},
+      {Alu::kSsub, 0x7fff, 0xffff, 0x7fff, "vssub max + 1"},
+  };
+  for (auto& c : saturating) {
+    sat = false;
+    check(arith::binary(c.alu, c.a, c.b, 16, 0, sat) == c.expected && sat, c.name);
+  }
+  sat = false;
+  check(arith::binary(Alu::kSadd, 0x7ffe, 1, 16, 0, sat) == 0x7fff && !sat, "vsadd to max exactly");
+
+  // vsmul at SEW 8
+  sat = false;
+  check(arith::binary(Alu::kSmul, 0x80, 0x80, 8, 0, sat) == 0x7f && sat, "vsmul -1 * -1 saturates");
+  sat = false;
+  check(arith::binary(Alu::kSmul, 0x40, 0x40, 8, 0, sat) == 0x20 && !sat, "vsmul 0.5 * 0.5");
+  check(arith::binary(Alu::kSmul, 0x41, 0x03, 8, 0, sat) == 2, "vsmul 195 >> 7 rnu");
+  check(arith::binary(Alu::kSmul, 0x41, 0x03, 8, 2, sat) == 1, "vsmul 195 >> 7 rdn");
+
+  // clips from 16 to 8 bits
+  sat = false;
+  check(arith::narrow(Alu::kNclipu, 0x1234, 4, 8, 0, sat) == 0xff && sat, "vnclipu 0x123 saturates");
+  sat = false;
+  check(arith::narrow(Alu::kNclipu, 0x0ff8, 4, 8, 0, sat) == 0xff && sat, "vnclipu rounds up into saturation");
+  sat = false;
+  check(arith::narrow(Alu::kNclipu, 0x0ff8, 4, 8, 2, sat) == 0xff && !sat, "vnclipu rdn fits");
+  sat = false;
+  check(arith::narrow(Alu::kNclip, 0x8000, 8, 8, 0, sat) == 0x80 && !sat, "vnclip -32768 >> 8");
+  sat = false;
+  check(arith::narrow(Alu::kNclip, 0x7fff, 8, 8, 0, sat) == 0x7f && sat, "vnclip 0x7fff >> 8 rnu");
+  sat = false;
+  check(arith::narrow(Alu::kNclip, 0x1234, 28, 8, 0, sat) == 0x01 && !sat, "vnclip shift taken mod 16");
+  check(arith::narrow(Alu::kNsra, 0x8000, 15, 8, 0, sat) == 0xff, "vnsra 0x8000 by 15");
+  check(arith::narrow(Alu::kNsrl, 0x8000, 15, 8, 0, sat) == 0x01, "vnsrl 0x8000 by 15");
+
+  // multiply high halves at SEW 8
+  check(arith::binary(Alu::kMulh, 0x80, 0x80, 8, 0, sat) == 0x40, "vmulh -128 * -128");
+  check(arith::binary(Alu::kMulhu, 0xff, 0xff, 8, 0, sat) == 0xfe, "vmulhu 255 * 255");
+  check(arith::binary(Alu::kMulhsu, 0xff, 0xff, 8, 0, sat) == 0xff, "vmulhsu -1 * 255");
+  check(arith::binary(Alu::kMulhsu, 0x01, 0xff, 8, 0, sat) == 0x00, "vmulhsu 1 * 255");
+  check(arith::multiply_add(Alu::kMacc, 3, 5, 7, 8) == 22, "vmacc 7 + 5 * 3");
+  check(arith::multiply_add(Alu::kNmsac, 3, 5, 7, 8) == 0xf8, "vnmsac 7 - 5 * 3");
+  check(arith::multiply_add(Alu::kMadd, 3, 5, 7, 8) == 38, "vmadd 5 * 7 + 3");
+  check(arith::multiply_add(Alu::kNmsub, 3, 5, 7, 8) == 0xe0, "vnmsub 3 - 5 * 7");
+
+  // division
+  check(arith::binary(Alu::kDivu, 9, 0, 16, 0, sat) == 0xffff, "vdivu by zero");
+  check(arith::binary(Alu::kRemu, 9, 0, 16, 0, sat) == 9, "vremu by zero");
+  check(arith::binary(Alu::kDiv, 9, 0, 16, 0, sat) == 0xffff, "vdiv by zero");
+  check(arith::binary(Alu::kRem, 0xfff7, 0, 16, 0, sat) == 0xfff7, "vrem by zero");
+  check(arith::binary(Alu::kDiv, 0x80, 0xff, 8, 0, sat) == 0x80, "vdiv -128 / -1");
+  check(arith::binary(Alu::kRem, 0x80, 0xff, 8, 0, sat) == 0, "vrem -128 / -1");
+  check(arith::binary(Alu::kDiv, 7, 0xfe, 8, 0, sat) == 0xfd, "vdiv 7 / -2 truncates");
+  check(arith::binary(Alu::kRem, 0xf9, 2, 8, 0, sat) == 0xff, "vrem -7 % 2 takes the dividend sign");
+  check(arith::binary(Alu::kDiv, 0x8000000000000000ull, ~0ull, 64, 0, sat) == 0x8000000000000000ull,
+        "vdiv overflow at SEW 64");
+
+  // widening
+  check(arith::widen(Alu::kWmulsu, 0xff, 0xff, 0, 8, false) == 0xff01, "vwmulsu -1 * 255");
+  check(arith::widen(Alu::kWmaccus, 0xff, 0xff, 1, 8, false) == 0xff02, "vwmaccus 1 + 255 * -1");
+  check(arith::widen(Alu::kWmaccsu, 0xff, 0xff, 1, 8, false) == 0xff02, "vwmaccsu 1 + -1 * 255");
+  check(arith::widen(Alu::kWsubu, 0, 1, 0, 8, false) == 0xffff, "vwsubu 0 - 1");
+  check(arith::widen(Alu::kWadd, 0x7fff, 0xff, 0, 8, true) == 0x7ffe, "vwadd.wv 0x7fff + -1");
+  check(arith::widen(Alu::kWmul, 0x80000000, 0x80000000, 0, 32, false) == 0x4000000000000000ull,
+        "vwmul min * min at SEW 32");
+  check(arith::extend(0x80, 8, true, 32) == 0xffffff80, "vsext.vf4 0x80");
+  check(arith::extend(0x80, 8, false, 32) == 0x80, "vzext.vf4 0x80");
+
+  // carries, compares, reductions
+  check(arith::carry_out(Alu::kAdc, 0xff, 0, true, 8), "vmadc 255 + 0 + 1");
+  check(!arith::carry_out(Alu::kAdc, 0xfe, 0, true, 8), "vmadc 254 + 0 + 1");
+  check(arith::carry_out(Alu::kSbc, 0, 0, true, 8), "vmsbc 0 - 0 - 1");
+  check(!arith::carry_out(Alu::kSbc, 5, 3, true, 8), "vmsbc 5 - 3 - 1");
+  check(arith::carry_out(Alu::kAdc, ~0ull, 1, false, 64), "vmadc at SEW 64");
+  check(arith::with_carry(Alu::kSbc, 5, 3, true, 8) == 1, "vsbc 5 - 3 - 1");
+  check(arith::compare(Alu::kSgt, 0x01, 0xff, 8) && !arith::compare(Alu::kSgtu, 0x01, 0xff, 8),
+        "vmsgt and vmsgtu disagree on 1 and 255");
+  check(arith::compare(Alu::kSle, 0x80, 0x7f, 8) && !arith::compare(Alu::kSleu, 0x80, 0x7f, 8),
+        "vmsle and vmsleu disagree on 128 and 127");
+  check(arith::reduce(Alu::kRedmax, 0x05, 0xff, 8, 8) == 0x05, "vredmax 5, -1");
+  check(arith::reduce(Alu::kRedmaxu, 0x05, 0xff, 8, 8) == 0xff, "vredmaxu 5, 255");
+  check(arith::reduce(Alu::kWadd, 0x00ff, 0xff, 8, 16) == 0x00fe, "vwredsum 255 + -1");
+  check(arith::reduce(Alu::kWaddu, 0x00ff, 0xff, 8, 16) == 0x01fe, "vwredsumu 255 + 255");
+  check(arith::mask_logic(Alu::kMorn, false, false) && !arith::mask_logic(Alu::kMandn, true, true),
+        "vmorn and vmandn");
+}
+
 int main(int argc, char** argv) {
   unsigned seed = 1;
   for (int i = 1; i + 1 < argc; ++i) {
     if (std::string(argv[i]) == "--seed") seed = static_cast<unsigned>(std::strtoul(argv[i + 1], nullptr, 10));
   }
   test_sv39();
+  test_element_arithmetic();
   for (unsigned vlen : {256u, 1024u}) {
     test_arithmetic(vlen);
     test_illegal(vlen);
