@@ -43,7 +43,7 @@ FIXED = ["vsaddu", "vsadd", "vssubu", "vssub", "vssrl", "vssra", "vaaddu", "vaad
          "vasub", "vsmul"]
 MULTIPLY = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vmacc", "vnmsac", "vmadd", "vnmsub"]
 DIVIDE = ["vdivu", "vdiv", "vremu", "vrem"]
-CLASSES = ["alu", "fixed", "mul", "div", "widen", "mask"]
+CLASSES = ["alu", "fixed", "mul", "div", "widen", "mask", "xlu"]
 SCRATCH_BYTES = 0x8000
 
 
@@ -225,6 +225,9 @@ class Generator:
             self.binary_from(DIVIDE)
         elif name == "widen":
             self.widen_step()
+        elif name == "xlu":
+            # reductions, mask prefix ops, slides and compress, gathers, moves
+            self.full_step_kind(self.rng.choice([6, 8, 9, 10, 11]))
         else:
             self.mask_step()
 
