@@ -19,6 +19,8 @@ TESTS_RANDOM := $(addprefix rand_,$(TESTS_RANDOM_SEEDS))
 # Random arithmetic streams by class, named rgen_<class>_<seed>
 TESTS_RANDOM += rgen_alu_1 rgen_alu_2 rgen_alu_3 rgen_fixed_1 rgen_fixed_2 rgen_mul_1 rgen_div_1 \
   rgen_widen_1 rgen_mask_1 rgen_xlu_1
+# Random memory streams of every access form, named rmem_<seed>
+TESTS_RANDOM += rmem_1 rmem_2 rmem_3 rmem_4
 TESTS_DIRECTED := $(basename $(notdir $(wildcard $(TESTS_SRC)/cases/*.S)))
 TESTS_ALL := $(TESTS_DIRECTED) $(TESTS_RANDOM)
 TESTS_COMMON := $(wildcard $(TESTS_SRC)/cases/common/*)
@@ -48,6 +50,15 @@ $(TESTS_DIR)/rgen_%.S: $(TESTS_SRC)/gen/random_program.py
 	python3 $< --classes $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*)) --length 300 --out $@
 
 $(TESTS_DIR)/rgen_%.elf: $(TESTS_DIR)/rgen_%.S $(TESTS_COMMON)
+	$(RISCV_CC) -march=$(RISCV_ARCH) -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles -static \
+	  -Wl,--no-warn-rwx-segments -I$(TESTS_SRC)/cases -T $(TESTS_SRC)/cases/common/link.ld \
+	  $(TESTS_SRC)/cases/common/crt.S $< -o $@
+
+$(TESTS_DIR)/rmem_%.S: $(TESTS_SRC)/gen/random_memory.py
+	@mkdir -p $(TESTS_DIR)
+	python3 $< --seed $* --out $@
+
+$(TESTS_DIR)/rmem_%.elf: $(TESTS_DIR)/rmem_%.S $(TESTS_COMMON)
 	$(RISCV_CC) -march=$(RISCV_ARCH) -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles -static \
 	  -Wl,--no-warn-rwx-segments -I$(TESTS_SRC)/cases -T $(TESTS_SRC)/cases/common/link.ld \
 	  $(TESTS_SRC)/cases/common/crt.S $< -o $@
