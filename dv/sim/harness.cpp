@@ -632,8 +632,9 @@ void Harness::advance_player() {
   if (stopped()) return;
 
   // RESET PROBE
-  // A vl = 0 vadd.vv is offered from the first cycle after reset, so it is
-  // accepted in the first cycle dispatch_ready is high.
+  // A vl = 0 vadd.vv, an inval_all and an MMU flush are offered from the
+  // first cycle after reset, so each is taken in the first cycle its port
+  // allows.
   if (!probe_sent_) {
     probe_sent_ = true;
     slot_ = DispatchSlot();
@@ -644,6 +645,7 @@ void Harness::advance_player() {
     Response predicted = model_->execute(slot_.payload);
     pending_.push_back({SIZE_MAX, predicted, cycle_});
     invalidates_.push_back({0, true});
+    flush_valid_ = true;
     return;
   }
 
