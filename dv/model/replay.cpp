@@ -211,8 +211,8 @@ class Replay {
     if (vector_count_ == 0) error("no vector instruction in the log");
     if (model_only_ > 0) {
       std::printf("replay: %zu instructions differ from Spike by design (unimplemented or "
-                  "misaligned)%s\n", model_only_,
-                  spike_diverged_ ? ", vector state after a misaligned access was not compared"
+                  "misaligned, or illegal on Spike only)%s\n", model_only_,
+                  spike_diverged_ ? ", vector state after the first difference was not compared"
                                   : "");
     }
     std::printf("replay: %zu commits, %zu vector instructions, %zu traps, %zu mismatches\n",
@@ -361,6 +361,15 @@ class Replay {
     // Spike has no misaligned vector accesses, the unit performs them
     bool misaligned = trap_cause_ == 4 || trap_cause_ == 6;
     if (misaligned && opt_.model_reference) {
+      ++model_only_;
+      spike_diverged_ = true;
+      return;
+    }
+
+    // Spike also takes some legal instructions as illegal, such as
+    // whole-register moves with vill set, which RVV 1.0 allows
+    bool executed_by_unit = trap_cause_ == kok::CAUSE_ILLEGAL_INSN && r.kind != kok::RESP_TRAP;
+    if (executed_by_unit && opt_.model_reference) {
       ++model_only_;
       spike_diverged_ = true;
       return;
