@@ -858,6 +858,9 @@ void Harness::compare_model_with_spike(const Event& e, const Response& m) {
   }
 
   // STORED BYTES
+  // Elements of one store may share an address, so only the last byte
+  // logged for each address is compared.
+  std::map<uint64_t, uint8_t> stored;
   for (auto& w : e.stores)
     for (unsigned b = 0; b < w.size; b++) {
       uint64_t pa;
@@ -866,14 +869,16 @@ void Harness::compare_model_with_spike(const Event& e, const Response& m) {
         return;
       }
       if (poisoned(pa / AxiMemory::kLineBytes, 2, options_.write_error_rate)) continue;
-      uint8_t byte = uint8_t(w.value >> (8 * b));
-      spike_bytes_[pa] = byte;
-      if (model_mem_.read8(pa) != byte) {
-        fail(where + ": model memory at " + hex(pa) + " = " + hex(model_mem_.read8(pa)) + ", Spike stored " +
-             hex(byte));
-        return;
-      }
+      stored[pa] = uint8_t(w.value >> (8 * b));
     }
+  for (auto& [pa, byte] : stored) {
+    spike_bytes_[pa] = byte;
+    if (model_mem_.read8(pa) != byte) {
+      fail(where + ": model memory at " + hex(pa) + " = " + hex(model_mem_.read8(pa)) + ", Spike stored " +
+           hex(byte));
+      return;
+    }
+  }
 }
 
 bool Harness::compare_idle_state(const char* why) {
