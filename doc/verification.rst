@@ -31,7 +31,7 @@ The harness follows the core's rules of the interface specification:
 - Before a vector memory instruction whose ``satp``, privilege mode, SUM or MXR differs from the MMU's, and after ``sfence.vma``, the harness waits until the unit is idle and sends a flush.
 - A read of ``vxsat`` or ``vcsr`` by the core waits for every older response, and the value Spike read must equal the OR of the ``resp_vxsat`` bits since the last write of ``vxsat``.
 
-Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0 and an ``inval_all`` request are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start.
+Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0, an ``inval_all`` request and an MMU flush are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start.
 
 Checks
 ~~~~~~
@@ -90,12 +90,25 @@ Checks
    * - Trace hits and evictions follow an allocation, the touch bitmap only grows within a tour
      - Every trace event
      - Interface specification
+   * - Traced allocations, hits and evictions equal counters 8, 5 and 9, and every traced eviction is classified as a tour
+     - End of the run
+     - Interface specification
+   * - No AR or AW while a region named by ``--mark-no-memory`` is open
+     - Every cycle
+     - Program
 
 Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles into every build with ``KOK_SIM_BACKDOOR`` defined. It is bound into ``kok_vpu`` and reads each architectural register through the rename map from the lane banks. A build in which the scope ``TOP.kok_vpu.u_backdoor`` is missing fails at the first comparison.
 
 A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles. We checked on a copy of the harness that a wrong expected byte in one register is reported, in step mode after the fourth instruction and in stream mode at the end of the log, and that ``status_stores_pending`` read as always low is reported by the pending flag check in ``mem_order``.
 
 Simulation time is the cycle number, so an assertion message of the design names the cycle. The first failed assertion ends the run with ``kok_sim: FAIL`` at that cycle. With ``+verilator+error+limit+N`` the run goes on past the first N-1 failed assertions, which is useful for seeing whether a failed assertion also corrupts data.
+
+Measured regions
+~~~~~~~~~~~~~~~~
+
+A program marks a region with the hint ``slti x0, x0, N`` (N from 1 to 2047) and closes it with ``slti x0, x0, 0``. The harness waits for the unit and the AXI model to go idle at each mark, leaves no gap between the dispatches of the region, and measures it from its first dispatch to the last cycle in which a response was owed or ``status_busy`` was high. A region prints its cycles, instructions, AXI reads and R-channel use.
+
+The memory figures are printed as lines that start with ``figure`` and end in ``met``, ``missed`` or ``for information``. A missed figure does not fail the run. The closing line counts it and ``make test`` shows every figure line. The hit rate of a range counts lookups of its lines: trace hits, AR transfers and joins. Joins are taken from counter 7, which the harness samples every cycle, so a program must give a range only where no other line can be joined. ``a0`` holds the first virtual address of the range and ``a1`` its length at the mark.
 
 Memory and MMU models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -157,6 +170,27 @@ Options
    * - ``--no-wrong-path``
      - off
      - Offer no younger instructions after a trap
+   * - ``--full-isa``
+     - off
+     - The model executes every Zve64x instruction it knows, so a program of instructions the unit does not execute yet fails on the unit's trap
+   * - ``--mark-max-cycles N:C``
+     - none
+     - Region N must take at most C cycles
+   * - ``--mark-max-of N:M``
+     - none
+     - Region N must take no more cycles than region M
+   * - ``--mark-min-read N:F``
+     - none
+     - R beats in at least a fraction F of the cycles of region N
+   * - ``--mark-gather N:F``
+     - none
+     - Figure: active elements of indexed loads per cycle in region N, against F times the bus bound (one line per cycle large, a quarter small). F = 0 reports it for information
+   * - ``--mark-hit-rate N:F``
+     - none
+     - Figure: line buffer hit rate of the address range named at the mark of region N, against F
+   * - ``--mark-no-memory N``
+     - none
+     - Region N must see no AR or AW
    * - ``--keep-going``
      - off
      - Print up to 20 errors instead of stopping at the first
@@ -214,7 +248,7 @@ The model already executes the rest of the Zve64x integer and fixed-point set: w
 Self-test and replay
 ~~~~~~~~~~~~~~~~~~~~
 
-``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses, ``vwmaccus`` and the ``.wx`` widening forms are not generated yet, so they are checked by neither Spike nor the self-test.
+``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are not generated yet, so they are checked by neither Spike nor the self-test.
 
 ``kok_replay`` (``dv/model/replay.cpp``) replays a Spike log through the model. It loads the ELF, follows the x registers, vector CSRs, ``satp``, ``mstatus`` and privilege mode from the log, applies scalar stores to its memory, and executes every vector instruction on the model. For each one it compares the registers Spike wrote, the bytes stored, a scalar result and a trimmed ``vl``. An instruction that traps on Spike is found when the trap handler reads ``mepc``, and its cause, ``vstart`` and ``tval`` (read by the handler before ``mepc``) are compared with the model's trap. ``make tests-replay`` runs it on every test program.
 
@@ -244,9 +278,11 @@ Program environment
    * - 0x801FF000
      - Not valid
    * - 0x80200000 to 0x807FFFFF
-     - 2 MiB pages, test data (``DATA_BASE``)
+     - 2 MiB pages, test data (``DATA_BASE``), where the linker places the section ``.testdata``
 
 The M-mode handler records and skips illegal-instruction, misaligned, page-fault and access-fault traps. It keeps a count and the last cause, ``tval`` and ``vstart``, clears ``vstart`` and returns to the next instruction, so a program can check its own traps with ``EXPECT_TRAPS``, ``EXPECT_CAUSE`` and ``EXPECT_VSTART`` and go on. The test ends with an ``ecall`` to M mode, which writes the result to ``tohost``.
+
+A program that sets ``demand_paging`` to a nonzero value gets page faults in the 4 KiB region resolved instead: the handler writes a leaf for the faulting page, runs ``sfence.vma``, counts the trap and returns to the same instruction with ``vstart`` kept, so the instruction resumes from the faulting element. It reads ``vstart`` and ``mepc`` on the way, which lets the replay checker compare the trap.
 
 Programs
 ~~~~~~~~
@@ -278,6 +314,36 @@ Programs
      - 300 iterations of dependent loads, arithmetic, stores and scalar moves, for response backpressure and the reset under traffic
    * - ``axi_errors``
      - Loads and stores over many lines with every loaded value stored again, for read and write errors
+   * - ``strided``
+     - Strided loads and stores at every EEW with positive, negative, zero and element-sized strides, EEW unlike SEW, nonzero ``vstart``, a load fault at element 3, a store fault at element 2 that keeps elements 0 and 1, and strided segments
+   * - ``gather``
+     - Unordered and ordered gathers and scatters at index EEW 8 to 64 with index EMUL equal to, above and below the data EMUL, 64-bit indices that wrap below the base, ``vd`` equal to the index register, nonzero ``vstart``, a page fault at element 5 and an access fault at element 3, and indexed segments
+   * - ``scatter_dup``
+     - Ordered and unordered scatters with repeated indices inside one line, each followed by a gather of that line
+   * - ``segment``
+     - Unit-stride segments of every field count, EEW unlike SEW, ``vsseg3e8`` at VLMAX with more elements than half the store address queue, nonzero ``vstart``, loads that fault in field 1 of segment 5 on a page crossing, and segment stores that fault inside a segment
+   * - ``fof``
+     - Fault-only-first loads trimmed at a later element, not trimmed within ``vl``, trapping at element 0, with the faulting element masked, from a nonzero ``vstart``, and as a segment trimmed inside a segment
+   * - ``whole_reg``
+     - Whole-register loads and stores of one to eight registers at every EEW, with short ``vl``, with ``vill`` set, from a nonzero ``vstart``, and faulting at a later element
+   * - ``mask_ldst``
+     - ``vlm.v`` and ``vsm.v`` at several ``vl``, SEW and LMUL, nonzero ``vstart`` and a fault at byte 2
+   * - ``trap_resume``
+     - Page faults resolved by the handler and resumed from ``vstart``, for unit-stride loads, strided stores, gathers and scatters, and segment loads
+   * - ``straddle``
+     - Strided, indexed and segment elements that straddle lines and pages, against the model only
+   * - ``histogram``
+     - Gather, add and ordered scatter of 256 bins with repeated bins in every chunk, unmasked and masked, where each chunk gathers lines that the previous scatter may still be writing
+   * - ``hash_probe``
+     - Hash-table build with ordered scatters, probes with gathers, and probes again after scalar stores to the buckets
+   * - ``gather_masked``
+     - Fully masked gathers, scatters and segment and strided accesses whose indices point at faulting pages, in region 24, which must access no memory
+   * - ``masked_quiet``
+     - Fully masked unit-stride loads and stores in region 25, which must access no memory
+   * - ``gather_rate``
+     - Random 64-bit gather over 1 MiB at LMUL 8 through a 2 MiB page (region 20) and through 4 KiB pages (region 21)
+   * - ``hot_table``
+     - A hot table (1.5 KiB large, 384 B small) gathered beside a sparse gather that touches each line of 64 KiB (16 KiB small) once per pass, from an empty buffer (region 22) and from a buffer full of old temporal lines (region 23)
    * - ``rand_1`` to ``rand_8``
      - Random programs, see below
 
@@ -285,6 +351,8 @@ Random programs
 ~~~~~~~~~~~~~~~
 
 ``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
+
+``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields, whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
 
 Reference for each program
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -336,12 +404,7 @@ Two rows are waived, which is the limit, each with its reason in the table. ``M0
 Planned tests
 -------------
 
-These cases wait for parts that are not built yet:
+The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). These cases wait for parts that are not built yet:
 
-- Hot-table hit rate measured from a line buffer full of old temporal lines, left by gathering a 2 KB table twice before the hot and sparse gathers start. It needs indexed loads and the aging of temporal lines.
-- A segment load that faults on a page crossing in mid-segment, and a segment store whose element ranges fill half the store address queue.
-- A fully masked gather that touches no memory, checked on the AXI port, and an ordered-indexed scatter with duplicate indices within one line.
-- A fault-only-first load that faults at element 0 and one that faults at a later element.
-- ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set.
 - A masked compare that writes v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 with one free register, which need compare chains and slides.
 - Every pipe busy at once (ALU, fixed-point, multiply-accumulate, load write-back and store data), which needs the multiply-accumulate pipe.
