@@ -283,7 +283,12 @@ void Harness::drive_inputs() {
   top_->mmu_flush_valid = flush_valid_ && !in_reset_;
 
   // INVALIDATE
-  if (!in_reset_ && invalidates_.empty() && chance(options_.flush_rate)) invalidates_.push_back({0, true});
+  // Half of the random invalidates name the line of the latest AR, so they
+  // meet reads in flight and lines just filled.
+  if (!in_reset_ && invalidates_.empty() && chance(options_.flush_rate)) {
+    if (last_read_line_ != UINT64_MAX && chance(0.5)) invalidates_.push_back({last_read_line_, false});
+    else invalidates_.push_back({0, true});
+  }
   bool inval = !in_reset_ && !invalidates_.empty();
   top_->inval_valid = inval;
   top_->inval_line = inval ? invalidates_.front().line : 0;
@@ -474,6 +479,7 @@ void Harness::process_transfers() {
   if (s.inval_fire) invalidates_.pop_front();
 
   // AXI
+  if (s.axi.arvalid && top_->axi_arready) last_read_line_ = s.axi.araddr / AxiMemory::kLineBytes;
   std::string error = axi_->observe(s.axi, cycle_);
   if (!error.empty()) fail("AXI: " + error);
 

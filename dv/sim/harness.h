@@ -258,6 +258,7 @@ class Harness {
   uint64_t elements_ = 0;
   uint64_t first_dispatch_ = 0;
   uint64_t last_response_ = 0;
+  uint64_t last_read_line_ = UINT64_MAX;  // line of the latest AR, for random invalidates
   AxiCounts axi_base_;
   uint64_t counters_[16] = {};
   bool counters_read_ = false;
