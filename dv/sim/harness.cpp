@@ -1041,14 +1041,12 @@ void Harness::close_region() {
   }
 
   // MEMORY FIGURES
-  // A random 64-bit gather needs one line per element, so the bus bound is
-  // the lines per cycle that the R channel carries.
   auto gather = options_.mark_gather.find(mark);
   if (gather != options_.mark_gather.end()) {
-    double bound = double(sizeof(top_->axi_rdata)) / double(AxiMemory::kLineBytes);
     double rate = cycles ? double(region_indexed_elements_) / double(cycles) : 0.0;
+    double target = KOK_VLEN >= 1024 ? gather->second.first : gather->second.second;
     report_figure(name + ": " + std::to_string(region_indexed_elements_) + " indexed elements, elements per cycle",
-                  rate, gather->second * bound);
+                  rate, target);
   }
   auto hits = options_.mark_hit_rate.find(mark);
   if (hits != options_.mark_hit_rate.end()) {

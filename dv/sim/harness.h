@@ -43,7 +43,7 @@ struct Options {
   std::map<unsigned, unsigned> mark_max_of;  // no slower than that region
   std::map<unsigned, double> mark_min_read;  // fraction of R beats per cycle
   // Memory figures of regions, reported against their target without failing
-  std::map<unsigned, double> mark_gather;    // indexed elements per cycle, as a fraction of the bus bound
+  std::map<unsigned, std::pair<double, double>> mark_gather;  // indexed elements per cycle, large and small
   std::map<unsigned, double> mark_hit_rate;  // hits of the range named by a0 and a1 at the mark
   std::set<unsigned> mark_no_memory;         // no AR or AW while the region is open
   uint64_t mem_base = 0x80000000;  // Spike's default memory

@@ -13,7 +13,7 @@ void usage() {
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
       "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-of N:M] [--mark-min-read N:F]\n"
-      "               [--mark-gather N:F] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
+      "               [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
@@ -125,13 +125,27 @@ int main(int argc, char** argv) {
         ok = probability(limit.c_str(), share);
         options.mark_min_read[region] = share;
       }
-    } else if (name == "--mark-gather" || name == "--mark-hit-rate") {
+    } else if (name == "--mark-gather") {
+      // N:LARGE or N:LARGE:SMALL, elements per cycle on each build
+      unsigned region = 0;
+      std::string limit;
+      char* end = nullptr;
+      ok = region_limit(value, region, limit);
+      double large = ok ? std::strtod(limit.c_str(), &end) : 0;
+      double small = large;
+      ok = ok && end != limit.c_str() && large >= 0 && (*end == 0 || *end == ':');
+      if (ok && *end == ':') {
+        const char* start = end + 1;
+        small = std::strtod(start, &end);
+        ok = end != start && *end == 0 && small >= 0;
+      }
+      options.mark_gather[region] = {large, small};
+    } else if (name == "--mark-hit-rate") {
       unsigned region = 0;
       std::string limit;
       double share = 0;
       ok = region_limit(value, region, limit) && probability(limit.c_str(), share);
-      if (name == "--mark-gather") options.mark_gather[region] = share;
-      else options.mark_hit_rate[region] = share;
+      options.mark_hit_rate[region] = share;
     } else if (name == "--mark-no-memory") {
       ok = number(value, n) && n > 0 && n < 2048;
       options.mark_no_memory.insert(unsigned(n));
