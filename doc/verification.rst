@@ -182,9 +182,9 @@ Options
    * - ``--mark-min-read N:F``
      - none
      - R beats in at least a fraction F of the cycles of region N
-   * - ``--mark-gather N:F``
+   * - ``--mark-gather N:L[:S]``
      - none
-     - Figure: active elements of indexed loads per cycle in region N, against F times the bus bound (one line per cycle large, a quarter small). F = 0 reports it for information
+     - Figure: active elements of indexed loads per cycle in region N, against L on the large build and S on the small one (L when S is not given). A target of 0 reports the figure for information
    * - ``--mark-hit-rate N:F``
      - none
      - Figure: line buffer hit rate of the address range named at the mark of region N, against F
