@@ -712,12 +712,14 @@ bool Harness::dispatch_event(size_t index) {
   gap_ = region_ == 0 && chance(0.3) ? std::uniform_int_distribution<unsigned>(1, 4)(rng_) : 0;
 
   // INDEXED ELEMENTS OF A REGION
-  // Active elements are counted from the model's v0 before the instruction.
+  // Active elements are counted from the model's v0 before the instruction,
+  // and only for an instruction that the model predicts to complete.
   bool indexed_load = is_vector_load(e.insn) && ((e.insn >> 26) & 1) == 1;
-  if (region_ != 0 && indexed_load && !e.trap) {
+  uint64_t indexed_active = 0;
+  if (region_ != 0 && indexed_load) {
     bool masked = ((e.insn >> 25) & 1) == 0;
     for (uint32_t i = e.vstart; i < e.vl; i++)
-      if (!masked || ((model_->vreg(0)[i / 8] >> (i % 8)) & 1)) region_indexed_elements_++;
+      if (!masked || ((model_->vreg(0)[i / 8] >> (i % 8)) & 1)) indexed_active++;
   }
 
   // MODEL PREDICTION
@@ -725,6 +727,7 @@ bool Harness::dispatch_event(size_t index) {
   model_mmu_->set_satp(e.context.satp);
   model_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
   Response predicted = model_->execute(d);
+  if (predicted.kind == RESP_DONE) region_indexed_elements_ += indexed_active;
   if (model_view_->touched_error_line && spike_checks_) {
     spike_checks_ = false;
     spike_bytes_.clear();
@@ -1218,7 +1221,7 @@ int Harness::run() {
   std::printf("kok_sim: PASS %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles, %" PRIu64
               " state compares%s%s%s\n",
               dispatched_, traps_, cycle_, compares_,
-              targets_missed_ ? (", " + std::to_string(targets_missed_) + " figure targets missed").c_str() : "",
+              targets_missed_ ? (", " + std::to_string(targets_missed_) + (targets_missed_ == 1 ? " figure target" : " figure targets") + " missed").c_str() : "",
 #ifdef KOK_SIM_BACKDOOR
               "",
 #else
