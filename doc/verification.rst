@@ -330,6 +330,8 @@ Programs
      - ``vlm.v`` and ``vsm.v`` at several ``vl``, SEW and LMUL, nonzero ``vstart`` and a fault at byte 2
    * - ``trap_resume``
      - Page faults resolved by the handler and resumed from ``vstart``, for unit-stride loads, strided stores, gathers and scatters, and segment loads
+   * - ``demand_paging``
+     - Unit-stride loads and stores at each SEW over pages that the handler maps on their first fault, each resumed from ``vstart`` once or twice, and a masked load whose faulting elements are all masked off
    * - ``straddle``
      - Strided, indexed and segment elements that straddle lines and pages, against the model only
    * - ``histogram``
