@@ -133,6 +133,17 @@ TEST_BEGIN
   EXPECT_CAUSE(6, CAUSE_STORE_PAGE)
   EXPECT_VSTART(7, 2)
 
+  // element 1 at a non-canonical address
+  vsetvli t1, s11, e64, m1, tu, mu
+  li a1, AREA
+  li a2, 0x4000000000
+  vlse64.v v8, (a1), a2
+  EXPECT_TRAPS(8, 4)
+  EXPECT_CAUSE(9, CAUSE_LOAD_PAGE)
+  EXPECT_VSTART(10, 1)
+  vse64.v v8, (s2)
+  addi s2, s2, 256
+
   // strided segments
   vsetvli t1, s11, e16, m1, tu, mu
   li a1, AREA + 0x5000
