@@ -722,12 +722,36 @@ bool Harness::dispatch_event(size_t index) {
       if (!masked || ((model_->vreg(0)[i / 8] >> (i % 8)) & 1)) indexed_active++;
   }
 
+  // LOAD BYTES OF A REGION
+  // Active elements times EEW times fields, from the model's v0 before the
+  // instruction, for the read-port figure.
+  uint64_t load_bytes = 0;
+  if (region_ != 0 && is_vector_load(e.insn)) {
+    unsigned mop = (e.insn >> 26) & 3;
+    unsigned lumop = (e.insn >> 20) & 31;
+    unsigned fields = ((e.insn >> 29) & 7) + 1;
+    unsigned width = (e.insn >> 12) & 7;
+    unsigned eew = width == 0 ? 8 : width == 5 ? 16 : width == 6 ? 32 : 64;
+    if (mop & 1) eew = 8u << ((e.vtype >> 3) & 3);  // indexed data at SEW
+    bool masked = ((e.insn >> 25) & 1) == 0;
+    if (mop == 0 && lumop == 8) {
+      load_bytes = uint64_t(fields) * vlenb_;
+    } else if (mop == 0 && lumop == 0xb) {
+      load_bytes = (uint64_t(e.vl) + 7) / 8;
+    } else {
+      uint32_t end = e.vl_written ? e.new_vl : e.vl;
+      for (uint32_t i = e.vstart; i < end; i++)
+        if (!masked || ((model_->vreg(0)[i / 8] >> (i % 8)) & 1)) load_bytes += uint64_t(fields) * eew / 8;
+    }
+  }
+
   // MODEL PREDICTION
   Dispatch d{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
   model_mmu_->set_satp(e.context.satp);
   model_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
   Response predicted = model_->execute(d);
   if (predicted.kind == RESP_DONE) region_indexed_elements_ += indexed_active;
+  if (predicted.kind == RESP_DONE || predicted.kind == RESP_VL) region_load_bytes_ += load_bytes;
   if (model_view_->touched_error_line && spike_checks_) {
     spike_checks_ = false;
     spike_bytes_.clear();
@@ -1018,10 +1042,16 @@ void Harness::close_region() {
   const AxiCounts& a = axi_->counts();
   uint64_t beats = a.read_beats - region_axi_.read_beats;
   double read_share = cycles ? double(beats) / double(cycles) : 0.0;
+  // The read-port bound is one AXI data beat of load bytes per cycle.
+  double bus_bytes = double(sizeof(top_->axi_rdata));
+  double load_share = cycles ? double(region_load_bytes_) / (double(cycles) * bus_bytes) : 0.0;
   region_cycles_[mark] = cycles;
   std::printf("%s: %" PRIu64 " cycles from the first dispatch to idle, %" PRIu64 " instructions, %" PRIu64
               " AXI reads, R beats in %.1f%% of cycles\n",
               name.c_str(), cycles, region_dispatches_, a.reads - region_axi_.reads, 100.0 * read_share);
+  if (region_load_bytes_ > 0)
+    std::printf("%s: loads need %" PRIu64 " bytes, %.1f%% of the read-port bound\n", name.c_str(), region_load_bytes_,
+                100.0 * load_share);
 
   auto limit = options_.mark_max_cycles.find(mark);
   if (limit != options_.mark_max_cycles.end() && cycles > limit->second)
@@ -1036,9 +1066,9 @@ void Harness::close_region() {
            " of region " + std::to_string(other->second));
   }
   auto share = options_.mark_min_read.find(mark);
-  if (share != options_.mark_min_read.end() && read_share < share->second) {
+  if (share != options_.mark_min_read.end() && load_share < share->second) {
     char text[120];
-    std::snprintf(text, sizeof text, " had R beats in %.1f%% of cycles, target %.1f%%", 100.0 * read_share,
+    std::snprintf(text, sizeof text, " reached %.1f%% of the read-port bound, target %.1f%%", 100.0 * load_share,
                   100.0 * share->second);
     fail(name + text);
   }
@@ -1071,6 +1101,7 @@ void Harness::open_region(const Event& e) {
   region_ = e.mark;
   region_started_ = false;
   region_dispatches_ = 0;
+  region_load_bytes_ = 0;
   region_axi_ = axi_->counts();
   gap_ = 0;
   region_indexed_elements_ = 0;

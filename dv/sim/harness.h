@@ -228,6 +228,7 @@ class Harness {
   uint64_t region_start_ = 0;
   uint64_t region_quiet_since_ = 0;
   uint64_t region_dispatches_ = 0;
+  uint64_t region_load_bytes_ = 0;  // bytes the region's vector loads need
   AxiCounts region_axi_;
   std::map<unsigned, uint64_t> region_cycles_;
   uint64_t region_indexed_elements_ = 0;
