@@ -248,7 +248,7 @@ The model already executes the rest of the Zve64x integer and fixed-point set: w
 Self-test and replay
 ~~~~~~~~~~~~~~~~~~~~
 
-``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are not generated yet, so they are checked by neither Spike nor the self-test.
+``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are generated only in ``rgen_widen_1``, which is replayed among the test programs. The self-test also checks the element arithmetic against values worked by hand from RVV 1.0: rounding in each ``vxrm`` mode, averaging, saturation and ``vxsat``, ``vsmul``, the clips, high-half multiplies, multiply-adds, division by zero and overflow, widening with mixed signs, carries, compares and reduction steps.
 
 ``kok_replay`` (``dv/model/replay.cpp``) replays a Spike log through the model. It loads the ELF, follows the x registers, vector CSRs, ``satp``, ``mstatus`` and privilege mode from the log, applies scalar stores to its memory, and executes every vector instruction on the model. For each one it compares the registers Spike wrote, the bytes stored, a scalar result and a trimmed ``vl``. An instruction that traps on Spike is found when the trap handler reads ``mepc``, and its cause, ``vstart`` and ``tval`` (read by the handler before ``mepc``) are compared with the model's trap. ``make tests-replay`` runs it on every test program.
 
@@ -346,6 +346,38 @@ Programs
      - Random 64-bit gather over 1 MiB at LMUL 8 through a 2 MiB page (region 20) and through 4 KiB pages (region 21)
    * - ``hot_table``
      - A hot table (1.5 KiB large, 384 B small) gathered beside a sparse gather that touches each line of 64 KiB (16 KiB small) once per pass, from an empty buffer (region 22) and from a buffer full of old temporal lines (region 23)
+   * - ``fixed_point``
+     - Saturating adds and subtracts at each SEW, then averaging adds and subtracts, scaling shifts, ``vsmul`` and ``vnclip(u)`` in each of the four ``vxrm`` modes, masked and unmasked with a tail, with ``vxsat`` read and cleared after every pair, ``vsmul`` at SEW 64 (illegal) and ``vl`` = 0
+   * - ``mul_div``
+     - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, the four multiply-adds and the four divides and remainders at several SEW and LMUL, division by zero and the signed overflow case, the high-half multiplies at SEW 64 (illegal) and a masked multiply-add into v0
+   * - ``widen_narrow``
+     - Every widening add, subtract, multiply and multiply-add in its ``.vv``, ``.vx``, ``.wv`` and ``.wx`` forms, ``vnsrl`` and ``vnsra``, ``vzext`` and ``vsext`` by 2, 4 and 8, the overlaps that RVV allows and those it forbids, and the illegal widths
+   * - ``compare_mask``
+     - Every compare form, ``vadc``, ``vsbc``, ``vmadc`` and ``vmsbc`` with and without carry, ``vid``, ``vmv.s.x`` and the eight mask logical operations at several ``vl``, a masked compare into v0, and the forbidden mask destinations
+   * - ``cross_lane``
+     - ``vrgather`` in every form, ``vrgatherei16``, slides by 0, 1, 31 and beyond VLMAX, ``vcompress``, every reduction, ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota`` and whole-register moves, with the forbidden overlaps
+   * - ``reg_reuse``
+     - A divide, multiply or multiply-add whose destination a ``vmv1r.v`` replaces at once, followed by enough ``vadd`` to cycle the free list, at each SEW and at LMUL 8 (review row 3)
+   * - ``reduction_overlap``
+     - Reductions whose ``vd`` lies inside the ``vs2`` group or equals ``vs1`` at LMUL 4 and 8 (review row 4)
+   * - ``vxsat_read``
+     - ``vxsat`` read right after an instruction that saturates, one that does not, and one that saturates only in the last element of an LMUL 8 group (review row 5)
+   * - ``whole_move_vill``
+     - Whole-register moves with ``vill`` set and with ``vl`` = 0, against the model only
+   * - ``vtype_change``
+     - ``vtype`` changes while LMUL 8 work is in flight, with younger instructions at other SEW and LMUL reading and writing parts of the older group
+   * - ``all_pipes``
+     - Loads, stores, both integer pipes and the multiply-accumulate pipe busy at once on independent groups (review row 16)
+   * - ``slide_pressure``
+     - ``vslidedown.vi v8, v8, 1`` at LMUL 8 and a masked compare into v0 while loads of two LMUL 8 groups hold most physical registers
+   * - ``chaining``
+     - One LMUL 8, SEW 64 ``vadd.vv`` alone (region 3), two independent ones (region 2) and two dependent ones (region 1). Region 1 must take at most 26 cycles and no more than region 2 (review row 6)
+   * - ``axpy``
+     - Integer axpy on 4096 64-bit elements at LMUL 8, software-pipelined over two pairs of register groups, in region 1, which must reach 80% of the read-port bound (review rows 7 and 8)
+   * - ``axpy_add``
+     - The ``axpy`` kernel with ``vadd.vv`` in place of ``vmacc.vx``, for the figure of the load and store pipeline alone, with no target
+   * - ``rgen_<class>_<seed>``
+     - Random arithmetic streams by class, see below
    * - ``rand_1`` to ``rand_8``
      - Random programs, see below
 
@@ -354,20 +386,25 @@ Random programs
 
 ``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
 
+With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` runs with ``--full-isa``.
+
 ``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields, whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
 
 Reference for each program
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Spike is the reference wherever it defines the unit's outcome. It does not in three cases:
+Spike is the reference wherever it defines the unit's outcome. It does not in four cases:
 
 - Spike has no misaligned vector accesses and raises a misaligned trap, where the unit performs the access.
 - Spike executes legal instructions that the unit does not implement yet.
+- Spike takes ``vmv1r.v`` to ``vmv8r.v`` with ``vill`` set as illegal. RVV 1.0 makes whole-register moves independent of ``vtype``, so the unit executes them (``whole_move_vill``).
 - Spike has no bus errors. The harness stops its Spike checks at the first error response and goes on against the model, whose memory reads zeros from failing lines and drops writes to them.
 
 Access faults come from physical holes. Spike has memory only from 0x80000000 to 0xFFFFFFFF, so the memory given to the model and to the walker must report the same holes through ``PhysMem::accessible``, or ``access_fault`` cannot match Spike.
 
-``misaligned`` and ``unimplemented`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access. ``kok_sim --ref model`` does the same against the RTL.
+``misaligned``, ``unimplemented`` and ``whole_move_vill`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
+
+Programs of instructions beyond the implemented list run with ``--full-isa``, so the model executes them as RVV 1.0 defines them and the unit's illegal-instruction trap is the failure. ``kok_replay`` gets the same option for them. ``kok_sim --ref model`` does the same against the RTL.
 
 Results
 ~~~~~~~
@@ -390,6 +427,8 @@ These were run on the model and the test programs alone, without RTL:
 
 We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. Earlier runs found two faults of the RTL, both now fixed and covered by these programs: ``inval_ready`` high during register zeroing, and a loaded register freed one cycle before the issue unit had marked it written, which the issue checker assertion ``a_not_ready_early`` caught in the random programs together with stores of wrong data.
 
+The arithmetic programs were run against the RTL with ``kok_sim``, by ``make test BUILD=small`` and by hand on the large build. ``chaining`` passes on both builds. Its region 1 takes 24 cycles, the same as the independent pair of region 2, and a single instruction takes 16. The count runs from the first dispatch handshake to the first cycle with every response in and ``status_busy`` low, so it includes the front end and bounds first issue to last group written from above. ``axpy_add`` reaches 44.7% of the read-port bound on the small build and 47.1% on the large one at 40-cycle latency, against the 80% that ``axpy`` needs. On the small build each 64-byte line is read twice, once for each 32-byte register. The ``alu`` random streams and ``vtype_change`` pass, and so did 22 more ``alu`` seeds of 600 to 1,500 steps on the small build and 6 of 800 steps on the large one, in stream and step mode and under backpressure, six of them also with a reset and with flushes. The other arithmetic programs stop at the unit's illegal-instruction trap on an instruction it does not execute yet, and are listed in ``known_failing.list``.
+
 Mutants
 -------
 
@@ -406,7 +445,6 @@ Two rows are waived, which is the limit, each with its reason in the table. ``M0
 Planned tests
 -------------
 
-The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). These cases wait for parts that are not built yet:
+The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The arithmetic cases that wait for their units are written in the same way: a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``), every pipe busy at once (``all_pipes``), the axpy figure (``axpy``), and every program of the arithmetic classes that the unit does not execute yet.
 
-- A masked compare that writes v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 with one free register, which need compare chains and slides.
-- Every pipe busy at once (ALU, fixed-point, multiply-accumulate, load write-back and store data), which needs the multiply-accumulate pipe.
+The program cannot make the free list hold exactly one register, so ``slide_pressure`` approaches that case with loads in flight and is not a proof of it.
