@@ -219,6 +219,12 @@ class Generator:
             self.masks()
         elif choice < 0.87:
             self.fault()
+        elif choice < 0.89:
+            # a scalar store into lines that gathers may hold
+            offset = rng.randrange(0, 0x6000, 8)
+            self.emit(f"li a1, {SCRATCH} + {offset}")
+            self.emit(f"li t2, {rng.randrange(0, 1 << 32)}")
+            self.emit("sd t2, 0(a1)")
         elif choice < 0.92:
             self.emit("li t2, -1")
             self.emit("vsetvli t1, t2, e8, m1, tu, mu")
