@@ -388,7 +388,7 @@ Random programs
 
 With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` runs with ``--full-isa``.
 
-``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields, whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
+``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields, whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
 
 Reference for each program
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
