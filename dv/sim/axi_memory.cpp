@@ -94,6 +94,7 @@ std::string AxiMemory::accept_beat(const Beat& beat, uint64_t cycle) {
   std::copy(beat.strobe.begin(), beat.strobe.end(), w.strobe.begin() + w.beats_received * config_.beat_bytes);
   w.beats_received++;
   counts_.write_beats++;
+  for (uint8_t strobe : beat.strobe) counts_.write_bytes += strobe ? 1 : 0;
   if (!last) return "";
 
   uint64_t line = w.address / kLineBytes;

@@ -59,6 +59,7 @@ struct AxiCounts {
   uint64_t writes = 0;
   uint64_t read_beats = 0;
   uint64_t write_beats = 0;
+  uint64_t write_bytes = 0;  // strobes set
   uint64_t read_errors = 0;   // transactions answered with SLVERR
   uint64_t write_errors = 0;
   uint64_t max_reads_in_flight = 0;

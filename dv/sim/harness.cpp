@@ -117,6 +117,7 @@ class Harness::ModelView : public PhysMem {
     return mem_.read8(pa);
   }
   void write8(uint64_t pa, uint8_t v) override {
+    stored_bytes++;
     if (harness_.poisoned(pa / AxiMemory::kLineBytes, 2, harness_.options_.write_error_rate)) {
       touched_error_line = true;
       return;
@@ -125,6 +126,7 @@ class Harness::ModelView : public PhysMem {
   }
 
   bool touched_error_line = false;  // Spike's values no longer apply
+  uint64_t stored_bytes = 0;        // bytes written by the model's vector stores
   bool accessible(uint64_t pa) override { return mem_.accessible(pa); }
 
  private:
@@ -212,6 +214,7 @@ void Harness::restart() {
   load();
   model_->reset();
   model_view_->touched_error_line = false;
+  model_view_->stored_bytes = 0;
   axi_->reset();
   spike_regs_.assign(32, std::vector<uint8_t>(vlenb_, 0));
   spike_bytes_.clear();
@@ -1016,6 +1019,8 @@ void Harness::print_stats() {
               a.max_reads_in_flight, span ? double(a.reads - axi_base_.reads) / double(span) : 0.0);
   std::printf("stats: mmu requests %" PRIu64 " flushes %" PRIu64 " bus errors reported %" PRIu64 "\n", mmu_requests_,
               flushes_, bus_errors_seen_);
+  std::printf("stats: write strobes %" PRIu64 ", bytes stored by the program %" PRIu64 "\n",
+              a.write_bytes - axi_base_.write_bytes, model_view_->stored_bytes);
   std::printf("stats: register compares %" PRIu64 ", %" PRIu64 " settled late, at most %" PRIu64 " cycles\n",
               compares_, settled_late_, settle_max_);
   std::printf("stats: tours NTNS %" PRIu64 " NTS %" PRIu64 " TNS %" PRIu64 " TS %" PRIu64 " open %zu reallocated %" PRIu64
@@ -1215,6 +1220,13 @@ int Harness::run() {
       if (counters_[c.index] != c.traced)
         fail(std::string("counter ") + kCounterNames[c.index] + " = " + std::to_string(counters_[c.index]) +
              ", trace port reported " + std::to_string(c.traced));
+    // Every stored byte goes out once with its strobe set, as a sequence of
+    // single-element stores would write it. Writes abandoned by a reset are
+    // not counted.
+    uint64_t strobed = a.write_bytes - axi_base_.write_bytes;
+    if (!mid_reset_done_ && strobed != model_view_->stored_bytes)
+      fail("AXI writes set " + std::to_string(strobed) + " byte strobes, the stores of the program write " +
+           std::to_string(model_view_->stored_bytes) + " bytes");
     uint64_t classified = tour_classes_[0] + tour_classes_[1] + tour_classes_[2] + tour_classes_[3];
     if (classified != trace_events_[2])
       fail(std::to_string(trace_events_[2]) + " evictions traced but " + std::to_string(classified) +
