@@ -93,6 +93,9 @@ Checks
    * - Traced allocations, hits and evictions equal counters 8, 5 and 9, and every traced eviction is classified as a tour
      - End of the run
      - Interface specification
+   * - Byte strobes set on all AXI writes equal the bytes written by the model's vector stores, so no stored byte is written twice or dropped (not checked in a run with ``--reset-at``)
+     - End of the run
+     - Model
    * - No AR or AW while a region named by ``--mark-no-memory`` is open
      - Every cycle
      - Program
