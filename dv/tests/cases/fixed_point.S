@@ -1,8 +1,8 @@
 #include "common/test.h"
 #include "common/arith.h"
 
-.macro SATURATING sew, eew
-  SOURCES \sew, m1
+.macro SATURATING sew, eew, lmul=m1
+  SOURCES \sew, \lmul
   RES_VV vsaddu.vv, \eew
   RES_VX vsaddu.vx, \eew
   RES_VI vsaddu.vi, \eew, -1, 15
@@ -34,15 +34,15 @@
   RES_VI vssra.vi, \eew, 1, 7
 .endm
 
-.macro MULTIPLY sew, eew
-  SOURCES \sew, m1
+.macro MULTIPLY sew, eew, lmul=m1
+  SOURCES \sew, \lmul
   RES_VV vsmul.vv, \eew
   RES_VX vsmul.vx, \eew
 .endm
 
 // Clips narrow the two-register group v8 into v24
-.macro CLIPS sew, eew
-  SOURCES \sew, m1
+.macro CLIPS sew, eew, lmul=m1
+  SOURCES \sew, \lmul
   RES_VV vnclipu.wv, \eew
   RES_VX vnclipu.wx, \eew
   RES_VI vnclipu.wi, \eew, 0, 3
@@ -79,6 +79,23 @@ TEST_BEGIN
   CLIPS e16, 16
   CLIPS e32, 32
   .endr
+
+  // The other LMUL up to 4, in one rounding mode. The operand v12 is not
+  // aligned for LMUL 8, which the random streams cover.
+  csrwi vxrm, 1
+  SATURATING e8, 8, m4
+  SATURATING e16, 16, mf4
+  SATURATING e32, 32, m2
+  SATURATING e64, 64, m4
+  ROUNDING e8, 8, mf8
+  ROUNDING e16, 16, m4
+  ROUNDING e64, 64, m2
+  MULTIPLY e8, 8, m4
+  MULTIPLY e16, 16, m2
+  MULTIPLY e32, 32, mf2
+  CLIPS e8, 8, m4
+  CLIPS e16, 16, mf2
+  CLIPS e32, 32, m2
 
   // Small shift amounts, where the rounding bits decide the result
   li s4, 1

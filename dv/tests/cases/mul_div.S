@@ -59,6 +59,19 @@ TEST_BEGIN
   DIVIDE e32, 32, m2
   DIVIDE e64, 64, m1
 
+  // The other LMUL up to 4. The operand v12 is not aligned for LMUL 8,
+  // which the random streams cover.
+  MULTIPLY e8, 8, m4
+  MULTIPLY e16, 16, m4
+  MULTIPLY e64, 64, m2
+  MULTIPLY e32, 32, mf2
+  HIGH e8, 8, mf4
+  HIGH e16, 16, m4
+  HIGH e32, 32, m4
+  DIVIDE e8, 8, m4
+  DIVIDE e16, 16, mf2
+  DIVIDE e64, 64, m4
+
   // Division by zero and the signed overflow case
   li s4, 0
   li s5, -1

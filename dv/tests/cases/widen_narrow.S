@@ -84,6 +84,22 @@ TEST_BEGIN
   RES_V vzext.vf2, 16
   RES_V vsext.vf2, 16
 
+  // The other LMUL up to the widest legal group
+  WIDEN e8, 16, m2
+  WIDEN e16, 32, m4
+  WIDEN e32, 64, mf2
+  WIDEN e16, 32, mf4
+  NARROW e8, 8, m2
+  NARROW e16, 16, m4
+  NARROW e32, 32, mf2
+  NARROW e8, 8, mf8
+  EXTEND e16, 16, m4
+  EXTEND4 e32, 32, m8
+  EXTEND e64, 64, m2
+  SOURCES e64, m8
+  RES_V vzext.vf8, 64
+  RES_V vsext.vf8, 64
+
   // Overlaps that RVV allows: the wide destination over the highest part
   // of a source at LMUL 2, a narrow destination over the lowest part of the
   // wide source, and an extension into the highest part
