@@ -251,7 +251,7 @@ The model already executes the rest of the Zve64x integer and fixed-point set: w
 Self-test and replay
 ~~~~~~~~~~~~~~~~~~~~
 
-``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are generated only in ``rgen_widen_1``, which is replayed among the test programs. The self-test also checks the element arithmetic against values worked by hand from RVV 1.0: rounding in each ``vxrm`` mode, averaging, saturation and ``vxsat``, ``vsmul``, the clips, high-half multiplies, multiply-adds, division by zero and overflow, widening with mixed signs, carries, compares and reduction steps.
+``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are generated only in the ``rgen_widen`` streams, which are replayed among the test programs. The self-test also checks the element arithmetic against values worked by hand from RVV 1.0: rounding in each ``vxrm`` mode, averaging, saturation and ``vxsat``, ``vsmul``, the clips, high-half multiplies, multiply-adds, division by zero and overflow, widening with mixed signs, carries, compares and reduction steps.
 
 ``kok_replay`` (``dv/model/replay.cpp``) replays a Spike log through the model. It loads the ELF, follows the x registers, vector CSRs, ``satp``, ``mstatus`` and privilege mode from the log, applies scalar stores to its memory, and executes every vector instruction on the model. For each one it compares the registers Spike wrote, the bytes stored, a scalar result and a trimmed ``vl``. An instruction that traps on Spike is found when the trap handler reads ``mepc``, and its cause, ``vstart`` and ``tval`` (read by the handler before ``mepc``) are compared with the model's trap. ``make tests-replay`` runs it on every test program.
 
