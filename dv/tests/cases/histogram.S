@@ -24,23 +24,25 @@ TEST_BEGIN
   add t3, t3, t2
   blt t3, t4, 1b
 
-  // chunks of VLMAX bytes at SEW 64
+  // chunks of VLMAX samples at SEW 64, 64 bins
   la a0, samples
   li t4, 2048
 2:
   vsetvli t1, t4, e16, m2, tu, mu
-  vle8.v v4, (a0)
+  vle16.v v4, (a0)
+  vsll.vi v4, v4, 3
+  li t2, 0x1f8
+  vand.vx v4, v4, t2
   vsetvli t1, t4, e64, m8, tu, mu
-  vzext.vf8 v8, v4
-  vsll.vi v8, v8, 3
-  vluxei64.v v16, (a1), v8
+  vluxei16.v v16, (a1), v4
   vadd.vi v16, v16, 1
-  vsoxei64.v v16, (a1), v8
-  add a0, a0, t1
+  vsoxei16.v v16, (a1), v4
+  slli t2, t1, 1
+  add a0, a0, t2
   sub t4, t4, t1
   bnez t4, 2b
 
-  // the same with 16-bit indices and a masked update
+  // 256 bins with a masked update
   la a0, samples
   li t4, 2048
   vsetvli t1, s11, e8, m1, tu, mu
