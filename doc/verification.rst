@@ -428,7 +428,7 @@ We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``
 
 The memory programs were run against the RTL by ``make test BUILD=small`` and, for every memory line of ``tests.list``, on the large build. ``masked_quiet``, ``demand_paging`` and the resets and flushes under memory traffic pass on both builds. Every program that needs a strided, indexed, segment, whole-register, mask or fault-only-first access stops at the unit's illegal-instruction trap on the first such instruction and is listed in ``known_failing.list``, so the gather throughput and hot-table hit-rate figures are not measured yet. Before that trap, the model and Spike agree on every instruction, and ``kok_replay`` finds no mismatch in any of these programs at either VLEN.
 
-The arithmetic programs were run against the RTL with ``kok_sim``, by ``make test BUILD=small`` and by hand on the large build. ``chaining`` passes on both builds. Its region 1 takes 24 cycles, the same as the independent pair of region 2, and a single instruction takes 16. The count runs from the first dispatch handshake to the first cycle with every response in and ``status_busy`` low, so it includes the front end and bounds first issue to last group written from above. ``axpy_add`` reaches 44.7% of the read-port bound on the small build and 47.1% on the large one at 40-cycle latency, against the 80% that ``axpy`` needs. On the small build each 64-byte line is read twice, once for each 32-byte register. The ``alu`` random streams and ``vtype_change`` pass, and so did 22 more ``alu`` seeds of 600 to 1,500 steps on the small build and 6 of 800 steps on the large one, in stream and step mode and under backpressure, six of them also with a reset and with flushes. The other arithmetic programs stop at the unit's illegal-instruction trap on an instruction it does not execute yet, and are listed in ``known_failing.list``.
+The arithmetic programs were run against the RTL with ``kok_sim``, by ``make test BUILD=small`` and by hand on the large build. ``chaining`` passes on both builds. Its region 1 takes 24 cycles, the same as the independent pair of region 2, and a single instruction takes 16. The count runs from the first dispatch handshake to the first cycle with every response in and ``status_busy`` low, so it includes the front end and bounds first issue to last group written from above. ``axpy_add`` reaches 44.7% of the read-port bound on the small build and 47.1% on the large one at 40-cycle latency, against the 80% that ``axpy`` needs. On the small build each 64-byte line is read twice, once for each 32-byte register. The ``alu`` random streams and ``vtype_change`` pass, and so did 22 more ``alu`` seeds of 600 to 1,500 steps on the small build and 14 of 800 to 1,500 steps on the large one, in stream and step mode and under backpressure, six of them also with a reset and with flushes. The other arithmetic programs stop at the unit's illegal-instruction trap on an instruction it does not execute yet, and are listed in ``known_failing.list``.
 
 Mutants
 -------
