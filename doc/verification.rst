@@ -420,9 +420,9 @@ These were run on the model and the test programs alone, without RTL:
    * - Target
      - Result
    * - ``make unit-model BUILD=large``
-     - 282 self-test checks, 63 programs and 4 full-set programs, no failure
+     - 282 self-test checks, 69 programs and 4 full-set programs, no failure
    * - ``make unit-model BUILD=small``
-     - 282 self-test checks, 64 programs and 4 full-set programs, no failure
+     - 282 self-test checks, 69 programs and 4 full-set programs, no failure
 
 We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. Earlier runs found two faults of the RTL, both now fixed and covered by these programs: ``inval_ready`` high during register zeroing, and a loaded register freed one cycle before the issue unit had marked it written, which the issue checker assertion ``a_not_ready_early`` caught in the random programs together with stores of wrong data.
 
