@@ -17,7 +17,7 @@
   vsll.vi v16, v16, 4
 .endm
 
-// Probe of the keys at a0: the value where the bucket holds the key,
+// Probe of the first count keys: the value where the bucket holds the key,
 // otherwise zero, stored at s2
 .macro PROBE count
   la a0, keys
