@@ -56,12 +56,21 @@ on k = 0 and ``last`` on the final one.
    * - compare, carry-out, reduction
      - one per vs2 register
      - vd in every micro-op, ``dst_chain`` on all but the last
+   * - vrgather, vrgatherei16, slides, vcompress
+     - one per destination register
+     - vd+k, vs1 (if any) at the register holding the same elements, the
+       whole vs2 group in the source group
    * - unit-stride, strided, indexed load
      - one per data register, field-major for segments
-     - vd + field x EMUL + k, index register in ``src1``
-   * - store
-     - one per data register, field-major
-     - data register in ``src3``
+     - vd + field x EMUL + k, first index register in ``src1``, index
+       registers in the source group
+   * - store with one field
+     - one per data register
+     - data register in ``src3``, first index register in ``src1``, index
+       registers in the source group
+   * - segment store
+     - one per element range (see below)
+     - every field register in the source group, index register in ``src1``
    * - whole-register load, store, move
      - one per register
      - vd+k, vs2+k or vs3+k
@@ -70,7 +79,8 @@ on k = 0 and ``last`` on the final one.
      - as encoded
 
 ``elem_base`` is k times the elements of one register at the EEW that is
-stepped (destination EEW, data EEW for memory, SEW for chains).
+stepped (destination EEW, data EEW for memory, SEW for chains). For segment
+stores it is the first segment of the range.
 ``old_valid`` is set when the destination may keep a byte: a masked form
 other than vmerge, vadc and vsbc, a multiply-add, a mask or element-0
 destination, a chain, a fractional destination EMUL, ``vstart`` above
@@ -83,8 +93,93 @@ slides, where it is zero-extended. ``scalar2`` holds rs2 for strided
 accesses only.
 
 Whole-register accesses and moves use ``sew`` = EEW, ``lmul`` = register
-count and ``vl`` = evl = registers x VLEN / EEW. Mask loads and stores use
-``vl`` = ceil(vl / 8).
+count and ``vl`` = evl = registers x VLEN / EEW. They are legal with vill set,
+and a whole-register move then runs at EEW 8. Mask loads and stores use
+``vl`` = ceil(vl / 8). vrgatherei16 at SEW 8 with LMUL 1 or more needs two
+vs1 registers per destination register, vs1+2k in ``src1`` and vs1+2k+1 in
+``src3``.
+
+Source groups
+-------------
+
+Some micro-ops read more registers than the five operand fields can name. They
+carry a source group of ``group_count`` registers from ``group_base``, and
+rename looks every register of the group up in the map as it stood before the
+instruction (``pgroup``). The registers named by a group stay busy while the
+micro-op is queued, like any other operand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-op
+     - ``group_base``
+     - ``group_count``
+   * - vrgather (.vv .vx .vi), vrgatherei16, vslideup, vslidedown,
+       vslide1up, vslide1down, vcompress
+     - vs2
+     - vs2 registers (EMUL, one when fractional)
+   * - indexed load or store with one field, and every micro-op of an
+       indexed segment load, data register k of its field
+     - vs2 + k x 2^(I-D) when the index EMUL is the larger, else
+       vs2 + k / 2^(D-I)
+     - 2^(I-D) when the index EMUL is the larger, else one
+   * - segment store, range in data register k of each field
+     - vd + k
+     - (fields - 1) x EMUL + 1
+   * - any other
+     - ``group_valid`` is clear
+     -
+
+I and D are log2 of the index EMUL and the data EMUL, each counted as zero
+when fractional. The index group of an indexed micro-op thus names exactly the
+index registers that hold the indices of its elements, one to eight of them in
+order, and ``src1`` repeats the first. For a segment store with EMUL above one
+the field registers of one position are EMUL apart, so the group also names the
+registers of the other positions in between. They belong to the same store, and
+the only cost is that they stay busy until this micro-op leaves. A plain store
+keeps its data register in ``src3`` and has no group unless it is indexed.
+
+Segment store ranges
+--------------------
+
+A segment store micro-op covers the segments from ``elem_base`` up to its own
+``vl``, which is the smaller of the instruction's vl and the end of the range.
+Segments below ``vstart`` are skipped as in any store. A range never crosses a
+data register of the fields, and for an indexed store never crosses an index
+register, so ``src1`` names the one index register that holds the indices of
+the range. The range length S is a power of two:
+
+* S is the largest power of two for which S x P fits in half the store address
+  queue (``STORE_QUEUE`` / 2 entries). P counts the element parts of a segment,
+  fields rounded up to a power of two, times two when EEW is above 8, because
+  such an element may straddle a line and is then translated as two parts.
+* S is then limited to the elements of one data register, and for an indexed
+  store to the indices of one index register.
+* S is at least the elements of all data registers of a field divided by 8,
+  so an instruction never has more than eight micro-ops.
+
+There are EMUL x (elements per register / S) micro-ops, in element order, and
+the micro-op count does not depend on vl. Ranges past vl are empty. The last
+rule never applies on either build, because half the queue is VLENB entries
+(32 small, 128 large) and fields times EMUL is at most eight. On a build
+with a smaller queue it would stretch the ranges past half the queue rather
+than go beyond eight micro-ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - example
+     - small build
+     - large build
+   * - vsseg3e16.v at LMUL 2
+     - S = 4, 8 micro-ops
+     - S = 16, 8 micro-ops
+   * - vsseg8e8.v at LMUL 1
+     - S = 4, 8 micro-ops
+     - S = 16, 8 micro-ops
+   * - vsuxseg2ei64.v at SEW 8, LMUL 1
+     - S = 4 (one index register), 8 micro-ops
+     - S = 16, 8 micro-ops
 
 Legality
 --------
@@ -127,11 +222,32 @@ bits in ``scalar`` and the dispatched ``vstart``. Every other field is zero.
      - vadc, vsbc, vmv.v, vmv.s.x, vmv.x.s, vid, vcompress, mask logical,
        whole-register and mask accesses
 
-A legal instruction that is missing from ``implemented()`` in the
-sequencer package is also sent as an illegal instruction. Today that
-function lists vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra, vminu,
-vmin, vmaxu, vmax, vmerge, vmv.v, vmv.x.s, and unit-stride vle and vse with
-one field, not whole-register, not mask and not fault-only-first.
+A legal instruction whose class is switched off in the sequencer package is
+also sent as an illegal instruction. Each class has one ``ENABLE_`` constant
+there, and ``implemented()`` maps an instruction to its class, so a class is
+switched on by one line once its execution is built. Three are on today:
+
+* ``ENABLE_INT_BASIC``: vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra,
+  vminu, vmin, vmaxu, vmax, vmerge and vmv.v,
+* ``ENABLE_SCALAR_READ``: vmv.x.s,
+* ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field.
+
+The others are off: ``ENABLE_CARRY``, ``ENABLE_COMPARE``,
+``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND``, ``ENABLE_FIXED_POINT``,
+``ENABLE_MULTIPLY``, ``ENABLE_DIVIDE``, ``ENABLE_MASK_LOGIC``,
+``ENABLE_SCALAR_WRITE``, ``ENABLE_INDEX_ID``, ``ENABLE_PERMUTE``,
+``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``, ``ENABLE_MASK_PREFIX``,
+``ENABLE_WHOLE_MOVE``, ``ENABLE_STRIDED``, ``ENABLE_INDEXED``,
+``ENABLE_SEGMENT`` (any memory access with more than one field),
+``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``.
+
+The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
+instruction regardless of these constants. It is clear in the design and set
+only by the sequencer testbench that checks micro-op shapes through rename.
+
+Ops that can set vxsat (vsaddu, vsadd, vssubu, vssub, vsmul, vnclipu,
+vnclip) carry ``exec_commit``, because their response waits for vxsat. So do
+vmv.x.s, vcpop.m and vfirst.m, whose response carries the scalar.
 
 Traps, epoch and squash
 -----------------------
@@ -153,12 +269,18 @@ Verification
 The checker ``kok_sequencer_check`` is bound to the unit. It asserts valid
 and payload stability on ``uop_out``, ready low in reset, before
 ``init_done``, during ``trap_hold`` and after an illegal micro-op, no valid
-micro-op during squash, and the first, last and index sequence of every
-instruction.
+micro-op during squash, the first, last and index sequence of every
+instruction, a source group inside v0 to v31 with one to eight registers, and
+at most ``STORE_QUEUE`` / 2 element parts in a segment store micro-op.
 
-``make unit-seq`` builds two testbenches on the chosen build. The expected
-results come from a reference decode in the testbench, written from the RVV
-1.0 specification as a mnemonic table with LMUL in eighths.
+``make unit-seq`` builds three testbenches on the chosen build. In the first
+two the expected results come from a reference decode in the testbench, written
+from the RVV 1.0 specification as a mnemonic table with LMUL in eighths. The
+third (``tb_seq_rename``) connects the sequencer with ``ALL_CLASSES`` set to
+``kok_rename`` and ``kok_rob`` with their checkers, plays the issue side and
+the load-store unit, and checks directed instructions micro-op by micro-op
+after rename. Its expected registers come from the destinations the testbench
+saw allocated to earlier instructions and from the rules above.
 
 .. list-table::
    :header-rows: 1
@@ -184,22 +306,44 @@ results come from a reference decode in the testbench, written from the RVV
      - memory-fault traps with a squash pulse in mid-traffic
    * - reset_mid_traffic
      - reset under traffic, with a dispatch offered in the first cycle after it
+   * - group_gather_index_emul8
+     - vluxei64.v at SEW 8, LMUL 1 after v8 to v15 were written by eight
+       instructions: one micro-op whose ``pgroup`` holds the eight registers
+       allocated to them
+   * - group_slide_renamed_source
+     - vslidedown.vx v8, v8 at LMUL 8 after v8 to v15 were written one at a
+       time: every micro-op's ``pgroup`` holds those eight registers and none
+       of its own instruction's destinations. Micro-ops 1 to 7 are held in
+       issue after micro-op 0 leaves, and the old v8, released at commit and
+       named only in their groups, must not be freed until they leave
+   * - compare_chain_lmul4
+     - vmseq.vv at LMUL 4: three chain micro-ops and the last, each merging
+       the previous destination, and only the last mapping vd
+   * - segment_shapes
+     - vlseg3e16.v field-major, vsseg3e16.v with vl short of VLMAX,
+       vsuxseg2ei64.v with an eight-register index group and vsseg8e8.v:
+       range bounds, ``vl``, group and index register of each micro-op
+   * - whole_mask_fault_first
+     - vl8re64.v, vs8r.v and vmv8r.v with vill set, vlm.v and vsm.v at vl 17,
+       vle64ff.v
+   * - permute_groups
+     - vrgather.vv and vcompress.vm at LMUL 4, vrgatherei16.vv at SEW 8, LMUL 2
+   * - arith_decode
+     - vsmul, vsadd and vnclip carry ``exec_commit``, vsmul.vv and vmulh.vv at
+       SEW 64 trap as illegal
 
-Results on seed 1 (large) and seed 11 (small): all ten tests pass on both
-builds.
+Results on seed 1 (small): all seventeen tests pass. The two group tests fail
+when the group fields are left clear (checked on a copy of the decoder).
 
 Known issues
 ------------
 
-* Only the implemented instructions are checked micro-op by micro-op. For
-  the others the testbench checks legality alone, because they leave as
-  illegal instructions today.
-* A micro-op names one index register. When the index EMUL is larger than
-  the data EMUL, the other index registers of that data register are not
-  named, and the load-store unit cannot get them from rename.
-* The cross-lane ops (vrgather, slides, vcompress) need the whole source
-  group, and a micro-op names only one source register per field.
-* Segment stores are split per data register, not into the element ranges
-  of the plan.
+* The random tests check only the enabled instructions micro-op by micro-op.
+  The other classes are checked for legality by random tests and for shape by
+  the directed cases of ``tb_seq_rename`` alone.
+* The load-store unit must read the index and field registers of a micro-op
+  from ``pgroup`` and pin the field registers of a segment store until it
+  drains, as it pins ``src3`` today. It does neither yet, because indexed and
+  segment accesses are not built.
 * The path from ``uop_out.ready`` to the queue pop has no skid buffer, so
   the ready of rename reaches the decode register enables in one cycle.

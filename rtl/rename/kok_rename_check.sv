@@ -2,31 +2,32 @@
 module kok_rename_check
   import kok_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst,
-    input logic                            uop_valid,
-    input logic                            uop_ready,
-    input uop_t                            uop,
-    input logic                            alloc_valid,
-    input logic         [   ROB_IDX_W-1:0] alloc_idx,
-    input logic                            alloc_dst_valid,
-    input logic         [      PREG_W-1:0] alloc_pdst,
-    input logic                            alloc_release_valid,
-    input logic         [      PREG_W-1:0] alloc_prelease,
-    input logic         [COMMIT_WIDTH-1:0] commit_valid,
-    input commit_slot_t                    commit_slot        [COMMIT_WIDTH],
-    input logic                            restore,
-    input logic         [      CKPT_W-1:0] restore_ckpt,
-    input logic                            squash,
-    input logic                            init_done,
-    input logic         [   PHYS_REGS-1:0] issue_busy,
-    input logic         [   PHYS_REGS-1:0] vlsu_busy,
-    input logic         [      PREG_W-1:0] map_table          [   ARCH_REGS],
-    input logic         [   PHYS_REGS-1:0] free_regs,
-    input logic         [   PHYS_REGS-1:0] draining,
-    input logic                            restoring,
-    input logic         [   PHYS_REGS-1:0] allocated_since    [ CHECKPOINTS],
-    input logic         [ CHECKPOINTS-1:0] ckpt_armed
+    input logic                                clk,
+    input logic                                rst,
+    input logic                                uop_valid,
+    input logic                                uop_ready,
+    input uop_t                                uop,
+    input logic                                alloc_valid,
+    input logic         [       ROB_IDX_W-1:0] alloc_idx,
+    input logic                                alloc_dst_valid,
+    input logic         [          PREG_W-1:0] alloc_pdst,
+    input logic                                alloc_release_valid,
+    input logic         [          PREG_W-1:0] alloc_prelease,
+    input logic         [    COMMIT_WIDTH-1:0] commit_valid,
+    input commit_slot_t                        commit_slot        [COMMIT_WIDTH],
+    input logic                                restore,
+    input logic         [          CKPT_W-1:0] restore_ckpt,
+    input logic                                squash,
+    input logic                                init_done,
+    input logic         [       PHYS_REGS-1:0] issue_busy,
+    input logic         [       PHYS_REGS-1:0] vlsu_busy,
+    input logic         [          PREG_W-1:0] map_table          [   ARCH_REGS],
+    input logic         [       PHYS_REGS-1:0] free_regs,
+    input logic         [       PHYS_REGS-1:0] draining,
+    input logic                                restoring,
+    input logic         [ARCH_REGS*PREG_W-1:0] restore_map,
+    input logic         [       PHYS_REGS-1:0] allocated_since    [ CHECKPOINTS],
+    input logic         [     CHECKPOINTS-1:0] ckpt_armed
 );
 
   typedef logic [ROB_IDX_W-1:0] idx_t;
@@ -83,6 +84,12 @@ module kok_rename_check
   // PARTITION OF THE PHYSICAL REGISTERS
   // Every register is exactly one of free, mapped, draining, or held by a
   // live micro-op as its unmapped destination or the register it releases.
+  // In the cycle after a restore the squashed registers are already
+  // draining and the checkpoint is on its way into the table, so the map
+  // counted in that cycle is the one being written.
+  logic [PREG_W-1:0] counted_map[ARCH_REGS];
+  logic [ARCH_REGS*PREG_W-1:0] counted_flat;
+  logic [ARCH_REGS*PREG_W-1:0] table_flat;
   logic [PHYS_REGS-1:0] mapped;
   logic [PHYS_REGS-1:0] in_flight;
   logic [PHYS_REGS-1:0] multi_mapped;
@@ -94,8 +101,11 @@ module kok_rename_check
     mapped = '0;
     multi_mapped = '0;
     for (int a = 0; a < ARCH_REGS; a++) begin
-      if (mapped[map_table[a]]) multi_mapped[map_table[a]] = 1'b1;
-      mapped[map_table[a]] = 1'b1;
+      counted_map[a] = restoring ? restore_map[a*PREG_W+:PREG_W] : map_table[a];
+      counted_flat[a*PREG_W+:PREG_W] = counted_map[a];
+      table_flat[a*PREG_W+:PREG_W] = map_table[a];
+      if (mapped[counted_map[a]]) multi_mapped[counted_map[a]] = 1'b1;
+      mapped[counted_map[a]] = 1'b1;
     end
     in_flight = '0;
     multi_allocated = '0;
@@ -128,13 +138,27 @@ module kok_rename_check
     end
   end
 
-  // The map is rewritten one cycle after a restore, so the partition is
-  // skipped in that cycle.
   a_conservation :
-  assert property (@(posedge clk) disable iff (rst) !restoring |-> partition_bad == '0);
+  assert property (@(posedge clk) disable iff (rst) partition_bad == '0);
+
+  a_conservation_count :
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      free_regs
+  ) + $countones(
+      mapped
+  ) + $countones(
+      draining
+  ) + $countones(
+      in_flight & ~mapped
+  ) == PHYS_REGS);
 
   a_map_distinct :
-  assert property (@(posedge clk) disable iff (rst) !restoring |-> multi_mapped == '0);
+  assert property (@(posedge clk) disable iff (rst) multi_mapped == '0);
+
+  a_restore_written :
+  assert property (@(posedge clk) disable iff (rst) restoring |=> table_flat == $past(
+      counted_flat
+  ));
 
   a_map_never_free :
   assert property (@(posedge clk) disable iff (rst) (mapped & free_regs) == '0);
@@ -218,6 +242,7 @@ bind kok_rename kok_rename_check u_rename_check (
     .free_regs          (free_regs),
     .draining           (draining),
     .restoring          (restoring),
+    .restore_map        (ckpt_read_data),
     .allocated_since    (allocated_since),
     .ckpt_armed         (ckpt_armed)
 );

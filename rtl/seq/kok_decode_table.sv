@@ -195,6 +195,7 @@ module kok_decode_table
             {cls.op, forms} = {OP_SMUL, FORM_VVX};
             cls.unit = UNIT_MUL;
             cls.no_sew64 = 1'b1;
+            cls.exec_commit = 1'b1;
           end
         end
         6'b101000: {cls.op, forms} = {OP_SRL, FORM_ALL};

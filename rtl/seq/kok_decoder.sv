@@ -2,7 +2,9 @@
 module kok_decoder
   import kok_pkg::*;
   import kok_seq_pkg::*;
-(
+#(
+    parameter bit ALL_CLASSES = 1'b0  // pass every legal instruction, enabled or not
+) (
     input  logic   [    31:0] insn,
     input  logic   [XLEN-1:0] rs1,
     input  logic   [XLEN-1:0] rs2,
@@ -198,6 +200,43 @@ module kok_decoder
          && !bad_overlap;
   end
 
+  // SEGMENT STORE RANGES
+  // A range holds a power of two of segments whose element parts fit in
+  // half the store address queue, with two parts per element wider than a
+  // byte because it may straddle a line. It never crosses a data register,
+  // nor an index register for indexed stores.
+  localparam int unsigned HALF_QUEUE_LOG = $clog2(STORE_QUEUE / 2);
+
+  logic              seg_store;
+  logic        [1:0] fields_log;  // fields rounded up to a power of two, log2
+  logic signed [5:0] range_fit;
+  logic signed [5:0] range_log_s;
+  logic signed [5:0] elem_log;
+  logic signed [5:0] index_log;
+  logic signed [5:0] range_floor;
+
+  assign seg_store = cls.store && cls.shape == SHAPE_MEM && nf != 3'd0;
+
+  always_comb begin
+    unique case (nf)
+      3'd1: fields_log = 2'd1;
+      3'd2, 3'd3: fields_log = 2'd2;
+      default: fields_log = 2'd3;
+    endcase
+  end
+
+  assign elem_log = 6'(VLENB_LOG) - 6'(eew_of(dst_eew));
+  assign index_log = 6'(VLENB_LOG) - 6'(eew_of(vs2_eew));
+  assign range_fit = 6'(HALF_QUEUE_LOG) - 6'(fields_log) - ((dst_eew > 0) ? 6'sd1 : 6'sd0);
+  assign range_floor = 6'(dst_regs_log) + elem_log - 6'sd3;  // eight micro-ops at most
+
+  always_comb begin
+    range_log_s = range_fit;
+    if (range_log_s > elem_log) range_log_s = elem_log;
+    if (cls.vs2_kind == OPD_GROUP && range_log_s > index_log) range_log_s = index_log;
+    if (range_log_s < range_floor) range_log_s = range_floor;
+  end
+
   // MICRO-OP TEMPLATE
   logic [VL_W-1:0] whole_evl;
   logic [VL_W-1:0] mask_evl;
@@ -262,8 +301,27 @@ module kok_decoder
     dec.tmpl.resp_kind = cls.resp_kind;
     dec.tmpl.exec_commit = cls.exec_commit;
 
+    // whole source groups
+    dec.group_step = STEP_FIXED;
+    if (cls.op inside {OP_RGATHER, OP_RGATHEREI16, OP_SLIDEUP, OP_SLIDEDOWN, OP_SLIDE1UP,
+                       OP_SLIDE1DOWN, OP_COMPRESS}) begin
+      dec.tmpl.group_valid = 1'b1;
+      dec.tmpl.group_base  = vs2;
+      dec.tmpl.group_count = (UOP_IDX_W + 1)'(4'd1 << vs2_regs_log);
+    end else if (seg_store) begin
+      dec.tmpl.group_valid = 1'b1;
+      dec.tmpl.group_base = vd;
+      dec.tmpl.group_count = (UOP_IDX_W + 1)'((4'(nf) << dst_regs_log) + 4'd1);
+      dec.group_step = STEP_ONE;
+    end else if (cls.mem && cls.vs2_kind == OPD_GROUP) begin
+      dec.tmpl.group_valid = 1'b1;
+      dec.tmpl.group_base = vs2;
+      dec.tmpl.group_count = (UOP_IDX_W + 1)'(
+          (vs2_regs_log > dst_regs_log) ? (4'd1 << (vs2_regs_log - dst_regs_log)) : 4'd1);
+    end
+
     // splitting
-    dec.dst_step = STEP_FIXED;
+    dec.dst_step  = STEP_FIXED;
     dec.src1_step = STEP_FIXED;
     dec.src2_step = STEP_FIXED;
     dec.src3_step = STEP_FIXED;
@@ -294,14 +352,40 @@ module kok_decoder
       end
       default: dec.regs_log = 2'd0;
     endcase
+    if (cls.mem && cls.vs2_kind == OPD_GROUP && !seg_store) dec.group_step = dec.src1_step;
+
+    // vrgatherei16 at SEW 8 reads two vs1 registers per destination register
+    if (cls.op == OP_RGATHEREI16 && vs1_regs_log > dst_regs_log) begin
+      dec.tmpl.src3_valid = 1'b1;
+      dec.tmpl.src3 = vs1 + 5'd1;
+      dec.src3_step = dec.src1_step;
+    end
+
     dec.last_index = (cls.shape == SHAPE_MEM) ? UOP_IDX_W'(data_count - 7'd1)
                    : (cls.shape == SHAPE_SINGLE) ? '0 : UOP_IDX_W'((4'd1 << dec.regs_log) - 4'd1);
+
+    // Segment stores read every field in one micro-op per element range.
+    if (seg_store) begin
+      dec.tmpl.src3_valid = 1'b0;
+      dec.tmpl.src3 = '0;
+      dec.src3_step = STEP_FIXED;
+      dec.src3_by_field = 1'b0;
+      dec.ranges = 1'b1;
+      dec.range_log = SHIFT_W'(range_log_s);
+      dec.range_last = UOP_IDX_W'((4'd1 << (elem_log - range_log_s)) - 4'd1);
+      dec.last_index = UOP_IDX_W'((5'd1 << (6'(dst_regs_log) + elem_log - range_log_s)) - 5'd1);
+      if (cls.vs2_kind == OPD_GROUP) begin
+        dec.src1_step = STEP_FIXED;
+        dec.src1_by_elem = 1'b1;
+        dec.index_shift = SHIFT_W'(index_log);
+      end
+    end
     dec.elem_shift = SHIFT_W'(VLENB_LOG) - SHIFT_W'(eew_of(step_eew));
     dec.force_old = masked_keeps || cls.reads_dst || cls.dst_kind != OPD_GROUP || dst_emul < 0
                  || cls.shape == SHAPE_CHAIN;
 
     // ILLEGAL-INSTRUCTION TRAP
-    if (!legal || !implemented(cls.op, cls.mop, cls.umop, dec.tmpl.fields)) begin
+    if (!legal || !(ALL_CLASSES || implemented(cls.op, cls.mop, cls.umop, dec.tmpl.fields))) begin
       dec = '0;
       dec.tmpl.op = OP_ILLEGAL;
       dec.tmpl.unit = UNIT_NONE;
@@ -314,6 +398,7 @@ module kok_decoder
       dec.src1_step = STEP_FIXED;
       dec.src2_step = STEP_FIXED;
       dec.src3_step = STEP_FIXED;
+      dec.group_step = STEP_FIXED;
     end
   end
 

@@ -89,6 +89,24 @@ module kok_sequencer_check
   a_chain_not_last :
   assert property (accepted && uop.dst_chain |-> !uop.last);
 
+  // SOURCE GROUPS AND STORE RANGES
+  int unsigned range_parts;  // element parts of a segment store micro-op
+
+  always_comb begin
+    range_parts = 0;
+    if (uop.vl > uop.elem_base)
+      range_parts = (int'(uop.vl) - int'(uop.elem_base)) * (int'(uop.fields) + 1);
+    if (uop.dst_eew != SEW_8) range_parts = 2 * range_parts;
+  end
+
+  a_group_inside :
+  assert property (accepted && uop.group_valid |->
+      uop.group_count != '0 && int'(uop.group_count) <= MAX_UOPS
+      && int'(uop.group_base) + int'(uop.group_count) <= ARCH_REGS);
+
+  a_store_range_fits :
+  assert property (accepted && uop.store && uop.fields != '0 |-> range_parts <= STORE_QUEUE / 2);
+
 endmodule
 
 bind kok_sequencer kok_sequencer_check u_sequencer_check (

@@ -2,6 +2,8 @@
 module kok_rename_rob_tb;
 
   import kok_pkg::*;
+  import kok_exec_pkg::ruop_pregs;
+  import kok_exec_pkg::group_pregs;
 
   localparam int INSN_RECORDS = 1024;
   localparam int UOP_RECORDS = 8192;
@@ -40,6 +42,8 @@ module kok_rename_rob_tb;
     int fault_uop;
     int vd;
     int vs2;
+    int vstart;  // -1 for a random one
+    bit freeze;  // hold memory reports until the buffer fills
   } script_t;
 
   typedef struct {
@@ -180,6 +184,7 @@ module kok_rename_rob_tb;
   logic insn_vxsat[INSN_RECORDS];
   logic [63:0] insn_scalar[INSN_RECORDS];
   int insn_at_vlsu[INSN_RECORDS];
+  int insn_commits[INSN_RECORDS];
   bit insn_squashed[INSN_RECORDS];
 
   // MICRO-OP RECORDS
@@ -192,6 +197,7 @@ module kok_rename_rob_tb;
   int uop_old_tag[UOP_RECORDS];
   int uop_old_uid[UOP_RECORDS];  // previous chain micro-op, or -1
   int uop_mask_tag[UOP_RECORDS];
+  int uop_group_tag[UOP_RECORDS][MAX_UOPS];
   ruop_t uop_ruop[UOP_RECORDS];
   bit uop_renamed[UOP_RECORDS];
   bit uop_squashed[UOP_RECORDS];
@@ -248,6 +254,11 @@ module kok_rename_rob_tb;
   int cover_ckpt_full;
   int cover_dual_commit;
   int cover_reclaim;
+  int cover_starved_restore;
+  int cover_younger_squashed;
+  int cover_group_release;
+  int cover_load_traps;
+  int cover_fof_traps;
 
   // MODEL RESET
   function automatic void model_reset();
@@ -334,6 +345,7 @@ module kok_rename_rob_tb;
     insn_vxsat[id] = 1'b0;
     insn_scalar[id] = '0;
     insn_at_vlsu[id] = 0;
+    insn_commits[id] = 0;
     insn_squashed[id] = 1'b0;
     insn_cause[id] = CAUSE_ILLEGAL_INSN;
     insn_vstart[id] = 0;
@@ -345,6 +357,7 @@ module kok_rename_rob_tb;
     end
     if (spec.fault == F_TRIM) insn_vstart[id] = 1 + rnd(100);
     else if (spec.fault == F_FAULT && spec.kind != K_FOF) insn_vstart[id] = rnd(200);
+    if (spec.vstart >= 0) insn_vstart[id] = spec.vstart;
     if (spec.kind == K_ILLEGAL) begin
       insn_cause[id]  = CAUSE_ILLEGAL_INSN;
       insn_vstart[id] = rnd(64);
@@ -398,9 +411,11 @@ module kok_rename_rob_tb;
           u.src1 = AREG_W'(vs2 + k);
           u.op = OP_LOAD;
           u.umop = (spec.kind == K_FOF) ? UMOP_FOF : UMOP_NORMAL;
+          u.group_valid = chance(40);
         end
         K_STORE: begin
           u.src3_valid = 1'b1;
+          u.group_valid = chance(40);
           u.src3 = AREG_W'(vd + k);
           u.src1_valid = chance(40);
           u.src1 = AREG_W'(vs2 + k);
@@ -427,6 +442,15 @@ module kok_rename_rob_tb;
           u.resp_kind = RESP_TRAP;
         end
       endcase
+      // A source group of 1 to 8 registers from an aligned base, as an index
+      // group or the field registers of a segment store.
+      if (u.group_valid) begin
+        int count = 1 + rnd(MAX_UOPS);
+        u.group_count = (UOP_IDX_W + 1)'(count);
+        u.group_base  = AREG_W'(rnd(ARCH_REGS - count + 1));
+      end
+      for (int g = 0; g < MAX_UOPS; g++)
+      uop_group_tag[uid][g] = start_tag[(u.group_base+g)%ARCH_REGS];
       uop_rec[uid] = u;
       uop_insn[uid] = id;
       uop_renamed[uid] = 1'b0;
@@ -460,6 +484,8 @@ module kok_rename_rob_tb;
     spec.fault_uop = 0;
     spec.vd = -1;
     spec.vs2 = -1;
+    spec.vstart = -1;
+    spec.freeze = 1'b0;
     if (spec.kind == K_CHAIN && spec.uops == 1) spec.uops = 2;
     if (spec.kind == K_SCALAR || spec.kind == K_ILLEGAL) spec.uops = 1;
     if (spec.kind == K_LOAD || spec.kind == K_STORE) begin
@@ -482,6 +508,13 @@ module kok_rename_rob_tb;
       fail($sformatf("uop %0d src3 v%0d mapped to p%0d", uid, u.src3, r.psrc3));
     if (u.mask_valid && r.pmask != PREG_W'(tag_preg[uop_mask_tag[uid]]))
       fail($sformatf("uop %0d mask mapped to p%0d", uid, r.pmask));
+    for (int g = 0; g < MAX_UOPS; g++) begin
+      bit named = u.group_valid && g < int'(u.group_count);
+      if (r.pgroup_valid[g] != named)
+        fail($sformatf("uop %0d pgroup_valid %b", uid, r.pgroup_valid));
+      if (named && r.pgroup[g] != PREG_W'(tag_preg[uop_group_tag[uid][g]]))
+        fail($sformatf("uop %0d group v%0d mapped to p%0d", uid, u.group_base + g, r.pgroup[g]));
+    end
     if (u.dst_valid) begin
       if (r.pold != PREG_W'(tag_preg[uop_old_tag[uid]]))
         fail($sformatf("uop %0d old destination p%0d", uid, r.pold));
@@ -519,6 +552,7 @@ module kok_rename_rob_tb;
     if (u.mask_valid) adjust(r.pmask, vlsu_side, delta);
     if (u.old_valid && u.dst_valid) adjust(r.pold, vlsu_side, delta);
     if (u.dst_valid) adjust(r.pdst, vlsu_side, delta);
+    for (int g = 0; g < MAX_UOPS; g++) if (r.pgroup_valid[g]) adjust(r.pgroup[g], vlsu_side, delta);
   endfunction
 
   function automatic void adjust(logic [PREG_W-1:0] p, bit vlsu_side, int delta);
@@ -567,6 +601,16 @@ module kok_rename_rob_tb;
            ));
     if (u.mask_valid && prf_tag[r.pmask] != uop_mask_tag[uid])
       fail($sformatf("uop %0d read mask p%0d", uid, r.pmask));
+    for (int g = 0; g < MAX_UOPS; g++) begin
+      if (r.pgroup_valid[g] && prf_tag[r.pgroup[g]] != uop_group_tag[uid][g])
+        fail($sformatf(
+             "uop %0d group read p%0d holding tag %0d, expected %0d",
+             uid,
+             r.pgroup[g],
+             prf_tag[r.pgroup[g]],
+             uop_group_tag[uid][g]
+             ));
+    end
     if (u.dst_valid && prf_tag[r.pdst] != uop_tag[uid])
       fail($sformatf("uop %0d destination p%0d reallocated", uid, r.pdst));
   endfunction
@@ -691,6 +735,7 @@ module kok_rename_rob_tb;
       return;
     end
     void'(live_uids.pop_front());
+    insn_commits[id]++;
     if (!uop_renamed[last_uid]) fail($sformatf("uop %0d committed before its last micro-op", uid));
     if ((u.exec_commit || u.unit == UNIT_MEM)
         && (uop_done_cycle[uid] < 0 || uop_done_cycle[uid] >= cycle))
@@ -721,6 +766,9 @@ module kok_rename_rob_tb;
     int arith_kept[$];
     int xlu_kept[$];
     cover_squashes++;
+    if (live_uids.size() > 0 || current_insn >= 0) cover_younger_squashed++;
+    if ($countones(u_rename.free_regs) <= 1 && (current_insn >= 0 || u_rename.defer_valid != '0))
+      cover_starved_restore++;
     if (expected_resp.size() == 0) begin
       fail("squash without a committed faulting instruction");
       faulting = -1;
@@ -824,8 +872,17 @@ module kok_rename_rob_tb;
     end
     if (resp_vxsat != insn_vxsat[id]) fail($sformatf("instruction %0d vxsat wrong", id));
     if (ctrl.trap_taken != (kind == RESP_TRAP)) fail("trap_taken does not match the response");
+    if (insn_commits[id] != insn_uops[id])
+      fail($sformatf(
+           "instruction %0d responded after %0d of its %0d micro-ops committed",
+           id,
+           insn_commits[id],
+           insn_uops[id]
+           ));
     if (kind == RESP_TRAP) begin
       if (insn_kind[id] == K_ILLEGAL) cover_illegal++;
+      if (insn_kind[id] == K_LOAD) cover_load_traps++;
+      if (insn_kind[id] == K_FOF) cover_fof_traps++;
       else cover_traps++;
       wait_trap = 1'b0;
       check_map_exact();
@@ -865,7 +922,7 @@ module kok_rename_rob_tb;
       script_t spec;
       if (script_pos < script.size()) begin
         spec = script[script_pos];
-        if (script_pos == freeze_step) begin
+        if (script_pos == freeze_step || spec.freeze) begin
           reports_frozen = 1'b1;
           freeze_start   = cycle;
         end
@@ -974,6 +1031,20 @@ module kok_rename_rob_tb;
     if (&u_rename.ckpt_busy) cover_ckpt_full++;
     if (&ctrl.commit_valid) cover_dual_commit++;
     if (commit.restore && u_rename.reclaim_set != '0) cover_reclaim++;
+    if (group_only_held() != '0) cover_group_release++;
+  endfunction
+
+  // Released registers that only the source group of a waiting micro-op holds.
+  function automatic logic [PHYS_REGS-1:0] group_only_held();
+    logic [PHYS_REGS-1:0] in_group = '0;
+    logic [PHYS_REGS-1:0] named = '0;
+    foreach (issue_work[i]) begin
+      ruop_t r = uop_ruop[issue_work[i].uid];
+      in_group |= group_pregs(r);
+      r.pgroup_valid = '0;
+      named |= ruop_pregs(r);
+    end
+    return in_group & ~named & u_rename.draining;
   endfunction
 
   // MAIN LOOP
@@ -1028,8 +1099,8 @@ module kok_rename_rob_tb;
   end
 
   // TEST SETUP
-  function automatic void add_step(kind_e kind, int uops, int fault, int fault_uop, int vd,
-                                   int vs2);
+  function automatic void add_step(kind_e kind, int uops, int fault, int fault_uop, int vd, int vs2,
+                                   int vstart = -1, bit freeze = 1'b0);
     script_t spec;
     spec.kind = kind;
     spec.uops = uops;
@@ -1037,6 +1108,8 @@ module kok_rename_rob_tb;
     spec.fault_uop = fault_uop;
     spec.vd = vd;
     spec.vs2 = vs2;
+    spec.vstart = vstart;
+    spec.freeze = freeze;
     script.push_back(spec);
   endfunction
 
@@ -1098,6 +1171,35 @@ module kok_rename_rob_tb;
       end
       "random": begin
         slow_phases = 1'b1;
+      end
+      "restore_starved": begin
+        // A fault is taken while a younger LMUL=8 instruction waits in
+        // mid-rename with the free list empty.
+        weights = '{40, 0, 10, 20, 0, 10, 0, 0};
+        for (int r = 0; r < 6; r++) begin
+          add_step(K_LOAD, 8, F_FAULT, 3, 8 * (r % 4), -1, 37, 1'b1);
+          add_step(K_ARITH, 4, F_NONE, 0, 4 * (r % 8), -1);
+          add_step(K_ARITH, 8, F_NONE, 0, 8 * ((r + 1) % 4), -1);
+          add_step(K_ARITH, 8, F_NONE, 0, 8 * ((r + 2) % 4), -1);
+          add_step(K_ARITH, 8, F_NONE, 0, 8 * ((r + 3) % 4), -1);
+        end
+        insn_target   = script.size() + 200;
+        fault_percent = 20;
+      end
+      "segment_fof": begin
+        // A two-field segment load faulting at field 1 of segment 5, and
+        // fault-only-first loads faulting at element 0 and at element 5.
+        for (int r = 0; r < 10; r++) begin
+          add_step(K_ARITH, 2, F_NONE, 0, 2, 4);
+          add_step(K_LOAD, 2, F_FAULT, 1, 8, -1, 5);
+          add_step(K_ARITH, 4, F_NONE, 0, 8, 12);
+          add_step(K_CHAIN, 4, F_NONE, 0, 9, 16);
+          add_step(K_FOF, 4, F_FAULT, 0, 12, -1, 0);
+          add_step(K_ARITH, 2, F_NONE, 0, 12, 2);
+          add_step(K_FOF, 4, F_TRIM, 0, 16, -1, 5);
+          add_step(K_ARITH, 2, F_NONE, 0, 16, 16);
+        end
+        insn_target = script.size();
       end
       "reset": begin
         reset_period = 3000;
@@ -1234,6 +1336,15 @@ module kok_rename_rob_tb;
       fail("random test missed a dual commit or a reclaim");
     if (test_name == "faults" && (cover_ckpt_full == 0 || cover_reclaim == 0))
       fail("fault test missed full checkpoints or a reclaim");
+    $display("%s seed %0d: %0d starved restores, %0d younger squashed, %0d group-only holds",
+             test_name, seed, cover_starved_restore, cover_younger_squashed, cover_group_release);
+    if (test_name == "restore_starved" && cover_starved_restore == 0)
+      fail("no fault was taken with the free list empty in mid-instruction");
+    if (test_name == "segment_fof" && (cover_load_traps < 5 || cover_fof_traps == 0
+                                       || cover_trims == 0 || cover_younger_squashed == 0))
+      fail("segment and fault-only-first cases not all reached");
+    if (test_name == "random" && cover_group_release == 0)
+      fail("no released register was held by a source group alone");
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
