@@ -53,6 +53,8 @@ The lowest free register is picked by a priority encoder on the free list. The
 outputs are formed as follows:
 
 * ``psrc1``, ``psrc2``, ``psrc3`` and ``pmask`` come from the map table.
+* ``pgroup`` holds the map entries of the ``group_count`` registers from
+  ``group_base``, with ``pgroup_valid`` set for each of them.
 * ``pdst`` is the picked register.
 * ``pold`` is the map entry of the destination, or the chain register for a
   micro-op that follows a chain micro-op.
@@ -116,6 +118,13 @@ released, and none of them is free or draining. A register that was released by
 an older micro-op and reallocated after the checkpoint appears once, as a
 younger allocation. Releases that were already draining continue unchanged.
 
+In the cycle between the restore request and the map write, the squashed
+registers are already draining while the map table still holds the squashed
+mappings. The registers are then accounted for by the checkpoint being read,
+which is the map written at the end of that cycle: every register is free,
+draining, or named by that checkpoint exactly once. The checker counts that
+cycle this way, so register conservation is asserted in every cycle.
+
 Progress with a short free list
 -------------------------------
 
@@ -149,9 +158,13 @@ live micro-ops, taken from the rename and commit ports.
 
    * - Assertion
      - Property
-   * - ``a_conservation``
-     - each register is in one of free, mapped, draining, or held by a live
-       micro-op (checked in all cycles except the one that writes the restored map)
+   * - ``a_conservation``, ``a_conservation_count``
+     - in every cycle, each register is in exactly one of free, mapped,
+       draining, or held by a live micro-op as its destination or the register
+       it releases, and their counts sum to ``PHYS_REGS``. In the cycle after a
+       restore the mapped set is the checkpoint being written
+   * - ``a_restore_written``
+     - the map after that cycle equals the checkpoint that was counted
    * - ``a_map_distinct``, ``a_map_never_free``
      - map entries are distinct and not free
    * - ``a_no_double_allocate``, ``a_allocate_from_free``

@@ -224,7 +224,7 @@ load until its response, and at new instructions while ``trap_hold`` is high,
 and it drops the open instruction on ``ctrl.squash``.
 
 The issue model accepts with random queue readiness, holds ``issue_busy`` on
-all operands for a random time, and sends ``arith_done`` and ``xlu_done`` (the
+all operands, the source group included, for a random time, and sends ``arith_done`` and ``xlu_done`` (the
 cross-lane results in order). The load-store model takes memory micro-ops in
 order, holds ``vlsu_busy``, pins store data until a random time after commit,
 and reports ``mem_done`` with injected faults, faults in the middle of store
@@ -238,12 +238,14 @@ The testbench keeps a model that is independent of the design:
 * a value tag per destination, written into a model register file at allocation,
   and checked for each operand when the model reads it, so a register that was
   reused too early shows up as a wrong tag,
-* each source, mask, old destination and release register at rename, computed
-  from the model's architectural state in program order,
+* each source, mask, source group, old destination and release register at
+  rename, computed from the model's architectural state in program order
+  (40% of loads and stores carry a source group of one to eight registers),
 * a state per physical register (free, held, released), so no register is
   allocated unless free, released twice, or freed while busy or unreleased, and
   the design's free list matches the model in each cycle,
 * each response against the model's expected kind, data, trap fields and vxsat,
+  and every micro-op of the instruction committed before it, for a fault too,
 * the committed architectural registers after each response, and the design's
   map against the committed map after each trap and at the end,
 * a full free list, an empty draining set and an idle ``status_busy`` at the end.
@@ -269,6 +271,15 @@ The testbench keeps a model that is independent of the design:
        2,000 cycles between up to 20 and up to 90 cycles
    * - ``reset``
      - random traffic with a reset every 3,000 cycles
+   * - ``restore_starved``
+     - six times: an LMUL=8 load whose report is held, then younger
+       instructions of 4, 8, 8 and 8 micro-ops, so the free list empties in
+       the middle of one of them, then a fault on the load; random traffic
+       with 20% faults after
+   * - ``segment_fof``
+     - ten times: a two-field segment load faulting at segment 5 (field 1),
+       younger work, a fault-only-first load faulting at element 0 and one
+       trimmed at element 5
 
 A test fails on any model error, any assertion, or a cycle watchdog of 20,000
 cycles without a commit or response. A test also fails if the cases it exists
@@ -280,4 +291,20 @@ for did not occur:
   a rename with one free register left,
 * ``random``: a two-wide commit and a restore that reclaims registers,
 * ``faults``: all checkpoints in use and a restore that reclaims registers,
-* ``reset``: a reset under traffic.
+* ``reset``: a reset under traffic,
+* ``restore_starved``: a restore taken with at most one free register while a
+  younger instruction is in mid-rename,
+* ``segment_fof``: five segment load traps, a fault-only-first trap, a trim and
+  squashed younger work,
+* ``random``: also a released register held only by the source group of a
+  waiting micro-op.
+
+The segment case is seen from the reorder buffer only. The load-store model
+reports the fault at segment 5 for the instruction's two micro-ops together,
+and the test checks that both commit, that the younger work is squashed, that
+the map equals the checkpoint taken after the load, and the trap fields. That
+field 0 of segment 5 is written and field 1 is not is the load-store unit's
+part and is not covered here.
+
+All seven tests pass on seed 1 of the small build (``make unit-rename_rob
+BUILD=small``).

@@ -37,8 +37,9 @@ and the output register are all empty.
 Micro-op split
 --------------
 
-Every micro-op carries the vtype, vl, vstart and vxrm of its instruction. Register fields
-that a micro-op does not use are zero. Micro-op k has ``index`` k, ``first``
+Every micro-op carries the vtype, vl, vstart and vxrm of its instruction,
+except that a segment store micro-op carries the end of its range as vl.
+Register fields that a micro-op does not use are zero. Micro-op k has ``index`` k, ``first``
 on k = 0 and ``last`` on the final one.
 
 .. list-table::
@@ -317,8 +318,9 @@ saw allocated to earlier instructions and from the rules above.
        issue after micro-op 0 leaves, and the old v8, released at commit and
        named only in their groups, must not be freed until they leave
    * - compare_chain_lmul4
-     - vmseq.vv at LMUL 4: three chain micro-ops and the last, each merging
-       the previous destination, and only the last mapping vd
+     - vmseq.vv and a masked vmadc.vvm at LMUL 4: three chain micro-ops and
+       the last, each merging the previous destination, and only the last
+       mapping vd
    * - segment_shapes
      - vlseg3e16.v field-major, vsseg3e16.v with vl short of VLMAX,
        vsuxseg2ei64.v with an eight-register index group and vsseg8e8.v:

@@ -402,6 +402,23 @@ module tb_seq_rename;
             "compare micro-op %0d merges p%0d", k, r.pold));
     end
     check(u_rename.map_table[2] == uop_of(cmp, 3).pdst, "v2 not mapped to the last chain register");
+
+    // vmadc.vvm v3, v16, v24, v0 at LMUL 4: the carry-out chain also reads v0
+    old_v2 = u_rename.map_table[3];
+    cmp = dispatched;
+    dispatch(opv(6'h11, 1'b0, 5'd16, 5'd24, 3'b000, 5'd3), E64M4, vlmax(E64M4));
+    settle();
+    check(uops_of(cmp) == 4, $sformatf("carry-out split into %0d micro-ops", uops_of(cmp)));
+    for (int k = 0; k < uops_of(cmp); k++) begin
+      ruop_t r = uop_of(cmp, k);
+      check(
+          r.uop.op == OP_MADC && r.uop.dst == 5'd3 && r.uop.mask_valid
+            && r.uop.dst_chain == (k < 3),
+          $sformatf("carry-out micro-op %0d shape", k));
+      check(r.pold == ((k == 0) ? old_v2 : uop_of(cmp, k - 1).pdst), $sformatf(
+            "carry-out micro-op %0d merges p%0d", k, r.pold));
+    end
+    check(u_rename.map_table[3] == uop_of(cmp, 3).pdst, "v3 not mapped to the last chain register");
     finish_test("compare_chain_lmul4", start_errors);
   endtask
 
