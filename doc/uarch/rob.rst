@@ -277,9 +277,9 @@ The testbench keeps a model that is independent of the design:
        the middle of one of them, then a fault on the load; random traffic
        with 20% faults after
    * - ``segment_fof``
-     - ten times: a two-field segment load faulting at segment 5 (field 1),
-       younger work, a fault-only-first load faulting at element 0 and one
-       trimmed at element 5
+     - ten times: a fault-only-first load trimmed at element 5, one faulting
+       at element 0, then a two-field segment load faulting at segment 5
+       (field 1) with younger work behind it
 
 A test fails on any model error, any assertion, or a cycle watchdog of 20,000
 cycles without a commit or response. A test also fails if the cases it exists
@@ -292,8 +292,9 @@ for did not occur:
 * ``random``: a two-wide commit and a restore that reclaims registers,
 * ``faults``: all checkpoints in use and a restore that reclaims registers,
 * ``reset``: a reset under traffic,
-* ``restore_starved``: a restore taken with at most one free register while a
-  younger instruction is in mid-rename,
+* ``restore_starved``: a restore of a trap that began with at most one free
+  register while a younger instruction was in mid-rename, and that instruction
+  still open at the squash,
 * ``segment_fof``: five segment load traps, a fault-only-first trap, a trim and
   squashed younger work,
 * ``random``: also a released register held only by the source group of a

@@ -255,6 +255,8 @@ module kok_rename_rob_tb;
   int cover_dual_commit;
   int cover_reclaim;
   int cover_starved_restore;
+  bit hold_seen;
+  bit starved_at_hold;  // free list at most one register when the trap began
   int cover_younger_squashed;
   int cover_group_release;
   int cover_load_traps;
@@ -288,6 +290,8 @@ module kok_rename_rob_tb;
     wait_trap = 1'b0;
     wait_response = -1;
     reports_frozen = 1'b0;
+    hold_seen = 1'b0;
+    starved_at_hold = 1'b0;
     busy_seen = '0;
     free_seen = '0;
     for (int p = ARCH_REGS; p < PHYS_REGS; p++) free_seen[p] = 1'b1;
@@ -767,7 +771,7 @@ module kok_rename_rob_tb;
     int xlu_kept[$];
     cover_squashes++;
     if (live_uids.size() > 0 || current_insn >= 0) cover_younger_squashed++;
-    if ($countones(u_rename.free_regs) <= 1 && (current_insn >= 0 || u_rename.defer_valid != '0))
+    if (starved_at_hold && (current_insn >= 0 || u_rename.defer_valid != '0))
       cover_starved_restore++;
     if (expected_resp.size() == 0) begin
       fail("squash without a committed faulting instruction");
@@ -1056,6 +1060,11 @@ module kok_rename_rob_tb;
       cycle++;
       observe_free();
       observe_coverage();
+      if (ctrl.trap_hold && !hold_seen) begin
+        starved_at_hold = $countones(u_rename.free_regs) <= 1 &&
+            (current_insn >= 0 || u_rename.defer_valid != '0);
+      end
+      hold_seen = ctrl.trap_hold;
       if (ctrl.squash) observe_squash();
       for (int k = 0; k < COMMIT_WIDTH; k++) begin
         if (ctrl.commit_valid[k]) observe_commit(k);
@@ -1188,16 +1197,18 @@ module kok_rename_rob_tb;
       end
       "segment_fof": begin
         // A two-field segment load faulting at field 1 of segment 5, and
-        // fault-only-first loads faulting at element 0 and at element 5.
+        // fault-only-first loads trimmed at element 5 and faulting at
+        // element 0. Dispatch waits for each fault-only-first response, and
+        // a trim squashed by the previous segment fault leaves the next
+        // load to run after the trap.
         for (int r = 0; r < 10; r++) begin
+          add_step(K_FOF, 4, F_TRIM, 0, 16, -1, 5);
+          add_step(K_FOF, 4, F_FAULT, 0, 12, -1, 0);
           add_step(K_ARITH, 2, F_NONE, 0, 2, 4);
           add_step(K_LOAD, 2, F_FAULT, 1, 8, -1, 5);
           add_step(K_ARITH, 4, F_NONE, 0, 8, 12);
           add_step(K_CHAIN, 4, F_NONE, 0, 9, 16);
-          add_step(K_FOF, 4, F_FAULT, 0, 12, -1, 0);
           add_step(K_ARITH, 2, F_NONE, 0, 12, 2);
-          add_step(K_FOF, 4, F_TRIM, 0, 16, -1, 5);
-          add_step(K_ARITH, 2, F_NONE, 0, 16, 16);
         end
         insn_target = script.size();
       end
