@@ -229,7 +229,7 @@ When an instruction traps:
 - A load or store that faults at element *i* has performed every active element before *i* (for segments, every field before the faulting field of segment *i*). Those elements are written to the destination registers or to memory exactly as without the fault. Every other byte of the destination registers keeps its old value. A store writes no byte of element *i* or later. A load may already have read the part of element *i* that lies before the faulting page, but reads nothing after element *i* and never writes element *i* to the register.
 - Every instruction dispatched after the trapping one is discarded by the unit. It has no effect and gets no response. The core re-executes it after the trap handler, as for any trap.
 
-A fault-only-first load that faults at element *i* > 0 does not trap. It performs the elements before *i*, responds with ``RESP_VL`` and ``resp_data`` = *i*, and leaves the bytes of later elements unchanged. A fault at element 0 traps as above.
+A fault-only-first load that faults at element *i* > 0 does not trap. It performs the elements before *i*, responds with ``RESP_VL`` and ``resp_data`` = *i*, and leaves the bytes of later elements unchanged. A fault at element 0 traps as above. The element index counts from element 0 whatever ``vstart`` is, so a load dispatched with ``vstart`` > 0 whose first fault is at element ``vstart`` is trimmed to ``vl`` = ``vstart`` rather than trapping. For a segment load the index counts segments.
 
 Illegal instructions
 ^^^^^^^^^^^^^^^^^^^^

@@ -325,6 +325,12 @@ saw allocated to earlier instructions and from the rules above.
      - vlseg3e16.v field-major, vsseg3e16.v with vl short of VLMAX,
        vsuxseg2ei64.v with an eight-register index group and vsseg8e8.v:
        range bounds, ``vl``, group and index register of each micro-op
+   * - segment_store_sweep
+     - every field count, EEW and LMUL of unit-stride segment stores, and of
+       ordered indexed segment stores with every legal index EEW, whose
+       groups fit v8 to v15 (424 shapes), with vl at VLMAX or random: range
+       bounds, ``vl``, group and index register of each micro-op against the
+       rule above, computed independently in the testbench
    * - whole_mask_fault_first
      - vl8re64.v, vs8r.v and vmv8r.v with vill set, vlm.v and vsm.v at vl 17,
        vle64ff.v
@@ -334,7 +340,7 @@ saw allocated to earlier instructions and from the rules above.
      - vsmul, vsadd and vnclip carry ``exec_commit``, vsmul.vv and vmulh.vv at
        SEW 64 trap as illegal
 
-Results on seed 1 (small): all seventeen tests pass. The two group tests fail
+Results on seeds 1 and 11 (small) and seed 1 (large): all eighteen tests pass. The two group tests fail
 when the group fields are left clear (checked on a copy of the decoder).
 
 Known issues

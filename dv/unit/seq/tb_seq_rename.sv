@@ -4,7 +4,7 @@ module tb_seq_rename;
   import kok_pkg::*;
   import kok_exec_pkg::*;
 
-  localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned WATCHDOG = 100000;
   localparam logic [6:0] OPC_OPV = 7'b1010111;
   localparam logic [6:0] OPC_LOAD = 7'b0000111;
   localparam logic [6:0] OPC_STORE = 7'b0100111;
@@ -270,8 +270,9 @@ module tb_seq_rename;
   endtask
 
   function automatic int vlmax(logic [7:0] vtype);
-    int lmul_log = vtype[2:0];
-    return (VLEN >> (3 + vtype[4:3])) << lmul_log;
+    int lmul_log = (vtype[2]) ? int'(vtype[2:0]) - 8 : int'(vtype[2:0]);
+    int per_reg = VLEN >> (3 + vtype[4:3]);
+    return (lmul_log < 0) ? per_reg >> -lmul_log : per_reg << lmul_log;
   endfunction
 
   // GATHER WITH AN EIGHT-REGISTER INDEX GROUP
@@ -525,6 +526,52 @@ module tb_seq_rename;
     finish_test("segment_shapes", start_errors);
   endtask
 
+  // Every field count, EEW and LMUL of unit-stride and indexed segment
+  // stores whose groups fit v8 to v15, with vl at VLMAX or random.
+  task automatic test_store_sweep();
+    int start_errors = errors;
+    int widths[4] = '{0, 5, 6, 7};
+    int shapes = 0;
+    for (int nf = 1; nf < 8; nf++) begin
+      for (int eew_log = 0; eew_log < 4; eew_log++) begin
+        for (int lmul_code = -3; lmul_code <= 3; lmul_code++) begin
+          int regs = (lmul_code > 0) ? (1 << lmul_code) : 1;
+          logic [7:0] vtype;
+          int vl;
+          int insn;
+          if ((nf + 1) * regs > 8 || (lmul_code < 0 && eew_log > 3 + lmul_code)) continue;
+          vtype = {2'b00, 1'b0, 2'(eew_log), 3'(lmul_code)};
+          vl = ($urandom_range(1) != 0) ? vlmax(vtype) : $urandom_range(vlmax(vtype));
+
+          // unit-stride at SEW = EEW, so EMUL = LMUL
+          insn = dispatched;
+          dispatch(mem(1'b1, 3'(nf), 2'b00, 5'd0, 3'(widths[eew_log]), 5'd8), vtype, vl);
+          settle();
+          check_store_ranges(insn, nf + 1, regs, 1 << eew_log, vl, 0, $sformatf(
+                             "vsseg%0de%0d lmul %0d", nf + 1, 8 << eew_log, lmul_code));
+          shapes++;
+
+          // indexed at SEW = EEW, every index EEW whose EMUL is legal
+          for (int index_log = 0; index_log < 4; index_log++) begin
+            int index_emul = index_log - eew_log + lmul_code;
+            if (index_emul < -3 || index_emul > 3) continue;
+            insn = dispatched;
+            dispatch(mem(1'b1, 3'(nf), 2'b11, 5'd16, 3'(widths[index_log]), 5'd8), vtype, vl);
+            settle();
+            check_store_ranges(
+                insn, nf + 1, regs, 1 << eew_log, vl, 1 << index_log, $sformatf(
+                "vsoxseg%0dei%0d sew %0d lmul %0d", nf + 1, 8 << index_log, 8 << eew_log, lmul_code
+                ));
+            shapes++;
+          end
+        end
+      end
+    end
+    $display("store sweep: %0d shapes", shapes);
+    repeat (20) @(posedge clk);
+    finish_test("segment_store_sweep", start_errors);
+  endtask
+
   task automatic test_whole_and_mask();
     int start_errors = errors;
     int insn;
@@ -678,6 +725,7 @@ module tb_seq_rename;
     test_slide_group();
     test_compare_chain();
     test_segments();
+    test_store_sweep();
     test_whole_and_mask();
     test_permute_groups();
     test_arith_decode();
