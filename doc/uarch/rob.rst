@@ -199,6 +199,12 @@ and instruction boundaries from the allocation port.
    * - ``a_squash_is_restore``, ``a_squash_held``, ``a_squash_empties``,
        ``a_no_commit_in_squash``
      - squash and restore come together under ``trap_hold`` and empty the buffer
+   * - ``a_squash_after_whole_instruction``
+     - at the squash the faulting instruction has committed every micro-op,
+       so the head, if any, is the first micro-op of a younger instruction
+   * - ``a_trim_past_zero``
+     - a ``RESP_VL`` response never carries zero, because a fault at element
+       0 traps
    * - ``a_trap_taken_on_trap``
      - ``trap_taken`` equals a trap response handshake
    * - ``a_response_owed``, ``a_queue_owed``, ``a_response_bound``,

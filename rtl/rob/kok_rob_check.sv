@@ -135,6 +135,16 @@ module kok_rob_check
   a_squash_empties :
   assert property (@(posedge clk) disable iff (rst) squash |=> count == '0);
 
+  // The faulting instruction has committed whole when the squash comes, so
+  // the head, if any, starts a younger instruction.
+  a_squash_after_whole_instruction :
+  assert property (@(posedge clk) disable iff (rst) squash && occupancy != 0 |-> first[head]);
+
+  // A fault at element 0 traps, so a trimmed vl is never zero.
+  a_trim_past_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      resp_valid && resp_kind == RESP_VL |-> resp_data != '0);
+
   a_trap_taken_on_trap :
   assert property (@(posedge clk) disable iff (rst)
       trap_taken == (resp_valid && resp_ready && resp_kind == RESP_TRAP));
