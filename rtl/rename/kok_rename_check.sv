@@ -90,6 +90,8 @@ module kok_rename_check
   logic [PREG_W-1:0] counted_map[ARCH_REGS];
   logic [ARCH_REGS*PREG_W-1:0] counted_flat;
   logic [ARCH_REGS*PREG_W-1:0] table_flat;
+  logic [ARCH_REGS*PREG_W-1:0] counted_previous;
+  int unsigned accounted;  // registers in any of the four sets
   logic [PHYS_REGS-1:0] mapped;
   logic [PHYS_REGS-1:0] in_flight;
   logic [PHYS_REGS-1:0] multi_mapped;
@@ -138,27 +140,24 @@ module kok_rename_check
     end
   end
 
+  always_comb begin
+    accounted = $countones(free_regs) + $countones(mapped) + $countones(draining) +
+        $countones(in_flight & ~mapped);
+  end
+
+  always_ff @(posedge clk) counted_previous <= counted_flat;
+
   a_conservation :
   assert property (@(posedge clk) disable iff (rst) partition_bad == '0);
 
   a_conservation_count :
-  assert property (@(posedge clk) disable iff (rst) $countones(
-      free_regs
-  ) + $countones(
-      mapped
-  ) + $countones(
-      draining
-  ) + $countones(
-      in_flight & ~mapped
-  ) == PHYS_REGS);
+  assert property (@(posedge clk) disable iff (rst) accounted == PHYS_REGS);
 
   a_map_distinct :
   assert property (@(posedge clk) disable iff (rst) multi_mapped == '0);
 
   a_restore_written :
-  assert property (@(posedge clk) disable iff (rst) restoring |=> table_flat == $past(
-      counted_flat
-  ));
+  assert property (@(posedge clk) disable iff (rst) restoring |=> table_flat == counted_previous);
 
   a_map_never_free :
   assert property (@(posedge clk) disable iff (rst) (mapped & free_regs) == '0);
