@@ -4,7 +4,7 @@ module kok_lbuf
 (
     input logic clk,
     input logic rst,
-    input logic init_done,  // register file zeroed, ports may accept
+    input logic init_done, // register file zeroed, ports may accept
 
     kok_lbuf_if.lbuf lbuf,
 
@@ -73,6 +73,8 @@ module kok_lbuf
 );
 
   localparam int unsigned IDX_W = $clog2(BUFFER_LINES);
+  localparam int unsigned WAIT_ENTRIES = 4;
+  localparam int unsigned WAIT_W = $clog2(WAIT_ENTRIES);
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [7:0] BURST_LEN = 8'(AXI_BEATS_PER_LINE - 1);
@@ -143,17 +145,27 @@ module kok_lbuf
   logic                    ack_valid;
   logic                    ack_error;
   logic  [LINE_ADDR_W-1:0] ack_line;
+  logic                    ack_last;
   logic  [LINE_ADDR_W-1:0] aw_line;
 
   // LOAD REQUEST STAGES
-  // A skid register keeps ld_ready off the lookup logic.
+  // A skid register keeps ld_ready off the lookup logic. A woken request in
+  // the wait buffer goes ahead of new ones.
   logic                    skid_load_valid;
   load_t                   skid_load;
   logic                    look_valid;
   load_t                   look;
+  logic                    look_replay;
+  logic  [     WAIT_W-1:0] look_slot;
   logic                    ld_accept;
   load_t                   ld_in;
   logic                    look_go;
+  logic                    look_park;
+  logic                    look_advance;
+  logic                    replay_valid;
+  logic  [     WAIT_W-1:0] replay_slot;
+  load_t                   replay_request;
+  logic                    replay_take;
 
   assign lbuf.ld_ready = !rst && !skid_load_valid;
   assign ld_accept = lbuf.ld_valid && lbuf.ld_ready;
@@ -163,13 +175,21 @@ module kok_lbuf
           indexed: lbuf.ld_indexed,
           touch: lbuf.ld_touch
       };
+  assign look_advance = !look_valid || look_go || look_park;
+  assign replay_take = look_advance && replay_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       skid_load_valid <= 1'b0;
       look_valid      <= 1'b0;
-    end else if (!look_valid || look_go) begin
+      look_replay     <= 1'b0;
+    end else if (replay_take) begin
+      look_valid      <= 1'b1;
+      look_replay     <= 1'b1;
+      skid_load_valid <= skid_load_valid || ld_accept;
+    end else if (look_advance) begin
       look_valid      <= skid_load_valid || ld_accept;
+      look_replay     <= 1'b0;
       skid_load_valid <= 1'b0;
     end else if (ld_accept) begin
       skid_load_valid <= 1'b1;
@@ -177,27 +197,47 @@ module kok_lbuf
   end
 
   always_ff @(posedge clk) begin
-    if (!look_valid || look_go) look <= skid_load_valid ? skid_load : ld_in;
+    if (replay_take) begin
+      look      <= replay_request;
+      look_slot <= replay_slot;
+    end else if (look_advance) begin
+      look <= skid_load_valid ? skid_load : ld_in;
+    end
     if (ld_accept) skid_load <= ld_in;
   end
 
   // LOOKUP
+  // A request that must wait for a write of its line or for an MSHR steps
+  // aside into the wait buffer. New misses also step aside while older ones
+  // wait for an MSHR, unless the buffer is full.
   logic deliver_starved_q;
   logic look_hit;
   logic look_join;
   logic look_new;
+  logic look_hold;
+  logic look_wait_write;
+  logic look_wait_mshr;
   logic load_take;
   logic alloc_valid;
   logic join_valid;
+  logic wait_room;
+  logic wait_mshr;
+  logic wait_store_blocked;
 
   assign look_hit = look.indexed && line_load_hit;
   assign look_join = look.indexed && !line_load_hit && join_hit;
   assign look_new = !look_hit && !look_join;
-  assign look_go = look_valid && !write_load_blocked && !deliver_starved_q
-      && (!look_new || (mshr_free && mshr_request_ready));
+  assign look_hold = deliver_starved_q;
+  assign look_wait_write = write_load_blocked;
+  assign look_wait_mshr = look_new
+      && (!(mshr_free && mshr_request_ready) || (wait_mshr && wait_room && !look_replay));
+  assign look_go = look_valid && !look_hold && !look_wait_write && !look_wait_mshr;
+  assign look_park = look_valid && !look_hold && (look_wait_write || look_wait_mshr)
+      && (wait_room || look_replay);
   assign load_take = look_go && look_hit;
   assign join_valid = look_go && look_join;
   assign alloc_valid = look_go && look_new;
+
 
   // HIT READ AND RESPONSE STAGES
   logic                  read_valid;
@@ -258,11 +298,40 @@ module kok_lbuf
   end
 
   // A store waits for every read of its line that is accepted or outstanding.
-  assign store_blocked = mshr_store_blocked
+  assign store_blocked = mshr_store_blocked || wait_store_blocked
       || (skid_load_valid && skid_load.line == store.line)
       || (look_valid && look.line == store.line);
   assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q;
   assign store_take = store_go && line_store_hit;
+
+  // WAIT BUFFER
+  kok_lbuf_wait #(
+      .ENTRIES  (WAIT_ENTRIES),
+      .REQUEST_W($bits(load_t))
+  ) u_wait (
+      .clk           (clk),
+      .rst           (rst),
+      .room          (wait_room),
+      .park_valid    (look_park),
+      .park_replay   (look_replay),
+      .park_slot     (look_slot),
+      .park_write    (look_wait_write),
+      .park_woken    (ack_last && ack_line == look.line),
+      .park_line     (look.line),
+      .park_request  (look),
+      .done_valid    (look_go && look_replay),
+      .done_slot     (look_slot),
+      .ack_last      (ack_last),
+      .ack_line      (ack_line),
+      .mshr_ready    (mshr_free && mshr_request_ready),
+      .replay_valid  (replay_valid),
+      .replay_slot   (replay_slot),
+      .replay_request(replay_request),
+      .replay_take   (replay_take),
+      .mshr_waiting  (wait_mshr),
+      .store_line    (store.line),
+      .store_blocked (wait_store_blocked)
+  );
 
   // in-place update of a held line
   logic                  update_valid;
@@ -499,6 +568,7 @@ module kok_lbuf
       .ack_valid   (ack_valid),
       .ack_error   (ack_error),
       .ack_line    (ack_line),
+      .ack_last    (ack_last),
       .axi_awvalid (axi_awvalid),
       .axi_awready (axi_awready),
       .axi_awline  (aw_line),

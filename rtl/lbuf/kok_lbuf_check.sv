@@ -1,7 +1,9 @@
 // Port and ordering assertions of the line buffer.
 module kok_lbuf_check
   import kok_pkg::*;
-(
+#(
+    parameter int unsigned WAIT_ENTRIES = 4
+) (
     input logic clk,
     input logic rst,
 
@@ -32,7 +34,14 @@ module kok_lbuf_check
     input logic                  axi_rlast,
 
     input logic fill_take,
-    input logic deliver_error
+    input logic deliver_error,
+
+    input logic                    ld_accept,
+    input logic                    look_go,
+    input logic                    skid_load_valid,
+    input logic                    look_valid,
+    input logic [WAIT_ENTRIES-1:0] wait_valid,
+    input logic [WAIT_ENTRIES-1:0] wait_in_flight
 );
 
   localparam int unsigned WRITE_SLOTS = WRITES_OUTSTANDING + 8;  // AW ahead of B
@@ -177,39 +186,72 @@ module kok_lbuf_check
   a_ack_after_store :
   assert property (@(posedge clk) disable iff (rst) ack_valid |-> stores_acked < stores_accepted);
 
+  // LOAD REQUESTS
+  // Every accepted load is in the skid register, the lookup stage or the
+  // wait buffer until the lookup stage finishes it, so none is lost or
+  // doubled by stepping aside.
+  int unsigned loads_accepted;
+  int unsigned loads_finished;
+  int unsigned loads_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loads_accepted <= 0;
+      loads_finished <= 0;
+    end else begin
+      loads_accepted <= loads_accepted + 32'(ld_accept);
+      loads_finished <= loads_finished + 32'(look_go);
+    end
+  end
+
+  assign loads_held = 32'(skid_load_valid) + 32'(look_valid) + 32'($countones(
+      wait_valid & ~wait_in_flight
+  ));
+
+  a_loads_conserved :
+  assert property (@(posedge clk) disable iff (rst) loads_accepted - loads_finished == loads_held);
+
   // FILLS
   a_no_errored_allocation :
   assert property (@(posedge clk) disable iff (rst) fill_take |-> !deliver_error);
 
 endmodule
 
-bind kok_lbuf kok_lbuf_check u_lbuf_check (
-    .clk          (clk),
-    .rst          (rst),
-    .ld_ready     (lbuf.ld_ready),
-    .st_valid     (lbuf.st_valid),
-    .st_ready     (lbuf.st_ready),
-    .ack_valid    (lbuf.ack_valid),
-    .inval_ready  (inval_ready),
-    .axi_awvalid  (axi_awvalid),
-    .axi_awready  (axi_awready),
-    .axi_awaddr   (axi_awaddr),
-    .axi_wvalid   (axi_wvalid),
-    .axi_wready   (axi_wready),
-    .axi_wdata    (axi_wdata),
-    .axi_wstrb    (axi_wstrb),
-    .axi_wlast    (axi_wlast),
-    .axi_bvalid   (axi_bvalid),
-    .axi_bready   (axi_bready),
-    .axi_bid      (axi_bid),
-    .axi_arvalid  (axi_arvalid),
-    .axi_arready  (axi_arready),
-    .axi_arid     (axi_arid),
-    .axi_araddr   (axi_araddr),
-    .axi_rvalid   (axi_rvalid),
-    .axi_rready   (axi_rready),
-    .axi_rid      (axi_rid),
-    .axi_rlast    (axi_rlast),
-    .fill_take    (fill_take),
-    .deliver_error(deliver_error)
+bind kok_lbuf kok_lbuf_check #(
+    .WAIT_ENTRIES(WAIT_ENTRIES)
+) u_lbuf_check (
+    .clk            (clk),
+    .rst            (rst),
+    .ld_ready       (lbuf.ld_ready),
+    .st_valid       (lbuf.st_valid),
+    .st_ready       (lbuf.st_ready),
+    .ack_valid      (lbuf.ack_valid),
+    .inval_ready    (inval_ready),
+    .axi_awvalid    (axi_awvalid),
+    .axi_awready    (axi_awready),
+    .axi_awaddr     (axi_awaddr),
+    .axi_wvalid     (axi_wvalid),
+    .axi_wready     (axi_wready),
+    .axi_wdata      (axi_wdata),
+    .axi_wstrb      (axi_wstrb),
+    .axi_wlast      (axi_wlast),
+    .axi_bvalid     (axi_bvalid),
+    .axi_bready     (axi_bready),
+    .axi_bid        (axi_bid),
+    .axi_arvalid    (axi_arvalid),
+    .axi_arready    (axi_arready),
+    .axi_arid       (axi_arid),
+    .axi_araddr     (axi_araddr),
+    .axi_rvalid     (axi_rvalid),
+    .axi_rready     (axi_rready),
+    .axi_rid        (axi_rid),
+    .axi_rlast      (axi_rlast),
+    .fill_take      (fill_take),
+    .deliver_error  (deliver_error),
+    .ld_accept      (ld_accept),
+    .look_go        (look_go),
+    .skid_load_valid(skid_load_valid),
+    .look_valid     (look_valid),
+    .wait_valid     (u_wait.valid),
+    .wait_in_flight (u_wait.in_flight)
 );

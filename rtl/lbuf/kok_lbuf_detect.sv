@@ -107,16 +107,15 @@ module kok_lbuf_detect
   // the table is aged only by evictions
   kok_lbuf_lru #(
       .ENTRIES(DETECT_ENTRIES),
+      .TOUCHES(1),
       .PICKS  (1)
   ) u_lru (
-      .clk         (clk),
-      .rst         (rst),
-      .touch0_valid(1'b0),
-      .touch0_idx  ('0),
-      .touch1_valid(record_q),
-      .touch1_idx  (target_idx),
-      .pick_mask   (pick_mask),
-      .pick_onehot (pick_onehot)
+      .clk        (clk),
+      .rst        (rst),
+      .touch_valid(record_q),
+      .touch_idx  (target_idx),
+      .pick_mask  (pick_mask),
+      .pick_onehot(pick_onehot)
   );
 
 endmodule

@@ -256,16 +256,15 @@ module kok_lbuf_lines
   // RECENCY
   kok_lbuf_lru #(
       .ENTRIES(BUFFER_LINES),
+      .TOUCHES(2),
       .PICKS  (PICKS)
   ) u_lru (
-      .clk         (clk),
-      .rst         (rst),
-      .touch0_valid(load_take),
-      .touch0_idx  (load_idx),
-      .touch1_valid(fill_take),
-      .touch1_idx  (victim_idx),
-      .pick_mask   (pick_mask),
-      .pick_onehot (pick_onehot)
+      .clk        (clk),
+      .rst        (rst),
+      .touch_valid({fill_take, load_take}),
+      .touch_idx  ({victim_idx, load_idx}),
+      .pick_mask  (pick_mask),
+      .pick_onehot(pick_onehot)
   );
 
   // LINE DATA

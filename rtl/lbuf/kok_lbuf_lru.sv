@@ -1,17 +1,16 @@
 // Age matrix with least recently used picks over several candidate masks.
 module kok_lbuf_lru #(
     parameter  int unsigned ENTRIES = 32,
+    parameter  int unsigned TOUCHES = 1,
     parameter  int unsigned PICKS   = 1,
     localparam int unsigned IDX_W   = $clog2(ENTRIES)
 ) (
-    input  logic                          clk,
-    input  logic                          rst,
-    input  logic                          touch0_valid,  // older of the two uses
-    input  logic [IDX_W-1:0]              touch0_idx,
-    input  logic                          touch1_valid,  // becomes most recent
-    input  logic [IDX_W-1:0]              touch1_idx,
-    input  logic [PICKS-1:0][ENTRIES-1:0] pick_mask,
-    output logic [PICKS-1:0][ENTRIES-1:0] pick_onehot
+    input  logic                            clk,
+    input  logic                            rst,
+    input  logic [TOUCHES-1:0]              touch_valid,  // higher index is the later use
+    input  logic [TOUCHES-1:0][  IDX_W-1:0] touch_idx,
+    input  logic [  PICKS-1:0][ENTRIES-1:0] pick_mask,
+    output logic [  PICKS-1:0][ENTRIES-1:0] pick_onehot
 );
 
   // older[i][j] is set when entry i was used before entry j
@@ -21,16 +20,12 @@ module kok_lbuf_lru #(
   // UPDATE
   always_comb begin
     older_next = older;
-    if (touch0_valid) begin
-      for (int unsigned j = 0; j < ENTRIES; j++) begin
-        older_next[touch0_idx][j] = 1'b0;
-        older_next[j][touch0_idx] = 1'b1;
-      end
-    end
-    if (touch1_valid) begin
-      for (int unsigned j = 0; j < ENTRIES; j++) begin
-        older_next[touch1_idx][j] = 1'b0;
-        older_next[j][touch1_idx] = 1'b1;
+    for (int unsigned t = 0; t < TOUCHES; t++) begin
+      if (touch_valid[t]) begin
+        for (int unsigned j = 0; j < ENTRIES; j++) begin
+          older_next[touch_idx[t]][j] = 1'b0;
+          older_next[j][touch_idx[t]] = 1'b1;
+        end
       end
     end
     for (int unsigned i = 0; i < ENTRIES; i++) older_next[i][i] = 1'b0;

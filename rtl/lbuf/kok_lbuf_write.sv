@@ -20,6 +20,7 @@ module kok_lbuf_write
     output logic                   ack_valid,
     output logic                   ack_error,
     output logic [LINE_ADDR_W-1:0] ack_line,
+    output logic                   ack_last,   // no other write of ack_line remains
 
     // AXI WRITE
     output logic                   axi_awvalid,
@@ -46,6 +47,7 @@ module kok_lbuf_write
   // Entries stay until the cycle after B, so a load of the line keeps
   // waiting until an error has removed the line from the buffer.
   logic [WRITES_OUTSTANDING-1:0] valid;
+  logic [WRITES_OUTSTANDING-1:0] last;  // youngest write of its line
   logic [LINE_ADDR_W-1:0] line[WRITES_OUTSTANDING];
   logic [PTR_W-1:0] head;
   logic [PTR_W-1:0] tail;
@@ -59,16 +61,20 @@ module kok_lbuf_write
   assign push = push_valid && push_ready;
   assign push_ready = (count < COUNT_W'(WRITES_OUTSTANDING)) && aw_ready && w_ready;
 
+  logic [WRITES_OUTSTANDING-1:0] push_match;
+
   always_comb begin
     load_blocked = 1'b0;
     for (int unsigned i = 0; i < WRITES_OUTSTANDING; i++) begin
       if (valid[i] && line[i] == load_line) load_blocked = 1'b1;
+      push_match[i] = valid[i] && (line[i] == push_line);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       valid <= '0;
+      last  <= '0;
       head  <= '0;
       tail  <= '0;
       count <= '0;
@@ -79,6 +85,7 @@ module kok_lbuf_write
       end
       if (push) begin
         valid[tail] <= 1'b1;
+        last        <= (last & ~push_match) | (WRITES_OUTSTANDING'(1) << tail);
         tail        <= (tail == PTR_W'(WRITES_OUTSTANDING - 1)) ? '0 : tail + 1'b1;
       end
       count <= count + COUNT_W'(push) - COUNT_W'(b_q);
@@ -105,6 +112,7 @@ module kok_lbuf_write
   assign ack_valid = b_q;
   assign ack_error = b_error_q;
   assign ack_line  = line[head];
+  assign ack_last  = b_q && last[head] && !(push && push_line == line[head]);
 
   // ADDRESS QUEUE
   logic aw_pop_valid;

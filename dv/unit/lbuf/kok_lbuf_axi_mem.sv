@@ -69,6 +69,7 @@ module kok_lbuf_axi_mem
   int unsigned valid_pct = 100;  // R and B valid once due
   int unsigned read_error_pct = 0;
   int unsigned write_error_pct = 0;
+  logic in_order = 1'b0;  // R serves the oldest due read, for cycle-exact runs
 
   // STATE
   data_t mem[line_t];
@@ -194,7 +195,7 @@ module kok_lbuf_axi_mem
         end
         if (due.size() > 0) begin
           data_t line_data;
-          current   = due[pick(due.size())];
+          current   = in_order ? due[0] : due[pick(due.size())];
           line_data = read_line(reads[current].line);
           axi_rvalid <= 1'b1;
           axi_rid <= AXI_ID_W'(reads[current].id);

@@ -223,6 +223,14 @@ module kok_lbuf_tb;
   int unsigned first_cycle_loads;  // accepted in the first cycle after reset
   int unsigned second_choice;  // fills that took the second victim
   int unsigned victim_retry;  // cycles a fill found no usable victim
+  int unsigned parked_write;  // loads that stepped aside for a write
+  int unsigned parked_mshr;  // loads that stepped aside for an MSHR
+
+  // cycle records of directed streams, by request sequence number
+  logic record_stream;
+  longint tag_seq[LOAD_TAGS];
+  longint accept_at[longint];
+  longint respond_at[longint];
 
   // hot table gathered alongside a sparse gather, one request of each in turn
   logic hot_mode;
@@ -416,6 +424,7 @@ module kok_lbuf_tb;
     end else begin
       // accepted transfers
       if (lbuf.ld_valid && lbuf.ld_ready) begin
+        if (record_stream) accept_at[load_queue[0].seq] = now;
         void'(load_queue.pop_front());
         last_progress = now;
       end
@@ -434,6 +443,7 @@ module kok_lbuf_tb;
         logic [LOAD_TAG_W-1:0] tag;
         tag = lbuf.rsp_tag;
         last_progress = now;
+        if (record_stream) respond_at[tag_seq[tag]] = now;
         if (!tag_busy[tag]) begin
           fail($sformatf("response for idle tag %0d", tag));
         end else if (lbuf.rsp_error) begin
@@ -490,6 +500,8 @@ module kok_lbuf_tb;
         else trace_count[trace_kind]++;
         if (trace_kind != TRACE_HIT && trace_touch == '0) fail("traced tour with no word touched");
       end
+      if (u_dut.look_park && u_dut.look_wait_write) parked_write++;
+      if (u_dut.look_park && !u_dut.look_wait_write) parked_mshr++;
       if (u_dut.fill_take && !u_dut.u_lines.first_ok) second_choice++;
       if (u_dut.install_try && !u_dut.victim_ok) victim_retry++;
       if (u_dut.look_go && tag_busy[u_dut.look.tag] && expects[u_dut.look.tag].measured) begin
@@ -542,6 +554,57 @@ module kok_lbuf_tb;
     load_queue.push_back(ld);
   endtask
 
+  task automatic queue_request(line_t line, logic [LOAD_TAG_W-1:0] tag, logic indexed,
+                               touch_t touch);
+    load_t ld;
+    ld.seq = seq++;
+    ld.line = line;
+    ld.tag = tag;
+    ld.indexed = indexed;
+    ld.touch = touch;
+    tag_busy[tag] = 1'b1;
+    tag_seq[tag] = ld.seq;
+    expects[tag].line = line;
+    expects[tag].touch = touch;
+    expects[tag].expect_data = u_mem.read_line(line);
+    expects[tag].other_data = expects[tag].expect_data;
+    expects[tag].issued = now;
+    expects[tag].measured = 1'b0;
+    load_queue.push_back(ld);
+  endtask
+
+  task automatic queue_store(line_t line, touch_t words);
+    store_t st;
+    st.seq  = seq++;
+    st.line = line;
+    for (int unsigned w = 0; w < LINE_BITS / 32; w++) st.data[32*w+:32] = $urandom();
+    st.strb = touch_bytes(words);
+    store_queue.push_back(st);
+    stores_open.push_back(st);
+  endtask
+
+  // One write of a line, optionally a load of that line behind it, then a
+  // stream of three hits to every bypass load, each with its own tag.
+  task automatic wait_stream(logic blocked, line_t write_line, line_t waiting_line, line_t hot_base,
+                             int unsigned hot_count, line_t bypass_base, int unsigned length,
+                             output longint first_seq);
+    @(negedge clk);
+    queue_store(blocked ? waiting_line : write_line, touch_t'(2));
+    repeat (2) @(negedge clk);
+    if (blocked) queue_request(waiting_line, 1, 1'b1, touch_t'(1));
+    @(negedge clk);
+    first_seq = seq;
+    for (int unsigned k = 0; k < length; k++) begin
+      if (k % 4 == 3) begin
+        queue_request(bypass_base + line_t'(k), LOAD_TAG_W'(2 + k), 1'b0, touch_t'(1));
+      end else begin
+        queue_request(hot_base + line_t'(k % hot_count), LOAD_TAG_W'(2 + k), 1'b1,
+                      touch_t'(1) << (k % LINE_WORDS));
+      end
+    end
+    drain();
+  endtask
+
   // TEST SEQUENCE
   int unsigned passed;
   int unsigned failed;
@@ -568,6 +631,8 @@ module kok_lbuf_tb;
     u_mem.valid_pct = 80;
     u_mem.read_error_pct = 0;
     u_mem.write_error_pct = 0;
+    u_mem.in_order = 1'b0;
+    record_stream = 1'b0;
   endtask
 
   task automatic reset_dut(int unsigned cycles);
@@ -621,9 +686,9 @@ module kok_lbuf_tb;
     end
     if (errors == errors_before) begin
       passed++;
-      $display("PASS %s (loads %0d, stores %0d, traces %0d/%0d/%0d, no victim %0d)", name,
-               loads_done, stores_done, trace_count[TRACE_ALLOCATE], trace_count[TRACE_HIT],
-               trace_count[TRACE_EVICT], event_count[7]);
+      $display("PASS %s (loads %0d, stores %0d, traces %0d/%0d/%0d, no victim %0d, parked %0d/%0d)",
+               name, loads_done, stores_done, trace_count[TRACE_ALLOCATE], trace_count[TRACE_HIT],
+               trace_count[TRACE_EVICT], event_count[7], parked_write, parked_mshr);
     end else begin
       failed++;
       $display("FAIL %s", name);
@@ -639,6 +704,8 @@ module kok_lbuf_tb;
     trace_count = '{default: 0};
     second_choice = 0;
     victim_retry = 0;
+    parked_write = 0;
+    parked_mshr = 0;
     event_count = '{default: 0};
     set_defaults();
     reset_dut(3);
@@ -911,6 +978,71 @@ module kok_lbuf_tb;
     u_mem.valid_pct = 30;
     run_ops(10000);
     finish_test("slow_memory", errors_before, 1'b1, "");
+
+    // A load waits for a 40-cycle write of its line while hits and bypass
+    // loads to other lines go on. The stream is run once without the waiting
+    // load and once with it, and must be accepted and answered in the same
+    // cycles both times.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    u_mem.ready_pct   = 100;
+    u_mem.valid_pct   = 100;
+    u_mem.in_order    = 1'b1;
+    begin
+      localparam int unsigned StreamLength = 28;
+      line_t hot_base;
+      longint first_seq[2];
+      longint base[2];
+      int unsigned mismatches;
+      int unsigned hot_count;
+      hot_base  = pool_base + line_t'(3000);
+      hot_count = BUFFER_LINES / 2;
+      for (int unsigned k = 0; k < hot_count; k++) begin
+        @(negedge clk);
+        queue_request(hot_base + line_t'(k), 0, 1'b1, touch_t'(1));
+        drain();
+      end
+      accept_at.delete();
+      respond_at.delete();
+      record_stream = 1'b1;
+      for (int unsigned run = 0; run < 2; run++) begin
+        base[run] = now;
+        wait_stream(run == 1, pool_base + line_t'(4000), pool_base + line_t'(4001), hot_base,
+                    hot_count, pool_base + line_t'(5000 + 100 * run), StreamLength, first_seq[run]);
+      end
+      record_stream = 1'b0;
+      mismatches = 0;
+      for (int unsigned k = 0; k < StreamLength; k++) begin
+        longint reference;
+        longint blocked;
+        reference = first_seq[0] + k;
+        blocked   = first_seq[1] + k;
+        if (!accept_at.exists(
+                reference
+            ) || !accept_at.exists(
+                blocked
+            ) || !respond_at.exists(
+                reference
+            ) || !respond_at.exists(
+                blocked
+            )) begin
+          mismatches++;
+        end else if (accept_at[reference] - base[0] != accept_at[blocked] - base[1]
+                     || respond_at[reference] - base[0] != respond_at[blocked] - base[1]) begin
+          if (mismatches < 4) begin
+            $display("  request %0d: accepted at %0d and %0d, answered at %0d and %0d", k,
+                     accept_at[reference] - base[0], accept_at[blocked] - base[1],
+                     respond_at[reference] - base[0], respond_at[blocked] - base[1]);
+          end
+          mismatches++;
+        end
+      end
+      finish_test("wait_aside", errors_before, mismatches == 0 && respond_at.exists(first_seq[1] - 1
+                  ) && respond_at[first_seq[1]-1] - base[1] > 40, $sformatf(
+                  "%0d stream requests slowed by the waiting load", mismatches));
+    end
 
     if (u_mem.protocol_errors != 0) begin
       $display("ERROR: %0d AXI protocol errors seen by the memory", u_mem.protocol_errors);
