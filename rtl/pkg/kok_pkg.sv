@@ -150,6 +150,8 @@ package kok_pkg;
     TRACE_EVICT    = 2'd2
   } trace_kind_e;
 
+  localparam int unsigned TRACE_SLOTS = 4;  // line buffer events per cycle
+
   // EXECUTION UNITS
   typedef enum logic [2:0] {
     UNIT_INT  = 3'd0,  // either integer pipe
@@ -334,6 +336,8 @@ package kok_pkg;
   typedef struct packed {
     logic lookup;
     logic hit;
+    logic store_lookup;
+    logic store_hit;
     logic miss;
     logic mshr_join;
     logic allocate;
