@@ -23,10 +23,17 @@
 #define KOK_MMU_PAGE_FAULT   1u
 #define KOK_MMU_ACCESS_FAULT 2u
 
-/* Trace event kinds (trace_kind) */
+/* Trace event kinds (trace_kind, two bits per slot) */
 #define KOK_TRACE_ALLOCATE 0u
 #define KOK_TRACE_HIT      1u
 #define KOK_TRACE_EVICT    2u
+
+/* Trace slots, one event each per cycle */
+#define KOK_TRACE_SLOTS          4u
+#define KOK_TRACE_SLOT_EVICT     0u
+#define KOK_TRACE_SLOT_ALLOCATE  1u
+#define KOK_TRACE_SLOT_LOAD_HIT  2u
+#define KOK_TRACE_SLOT_STORE_HIT 3u
 
 /* Counter indices (counter_index) */
 #define KOK_CNT_CYCLES       0u

@@ -63,11 +63,11 @@ module kok_lbuf
     output logic            bus_error_write,
 
     // TRACE
-    output logic                   trace_valid,
-    output logic [            1:0] trace_kind,
-    output logic [LINE_ADDR_W-1:0] trace_line,
-    output logic [ LINE_WORDS-1:0] trace_touch,
-    output logic                   trace_temporal,
+    output logic [            TRACE_SLOTS-1:0] trace_valid,
+    output logic [          2*TRACE_SLOTS-1:0] trace_kind,
+    output logic [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line,
+    output logic [ TRACE_SLOTS*LINE_WORDS-1:0] trace_touch,
+    output logic [            TRACE_SLOTS-1:0] trace_temporal,
 
     output lbuf_events_t events
 );
@@ -79,6 +79,10 @@ module kok_lbuf
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [7:0] BURST_LEN = 8'(AXI_BEATS_PER_LINE - 1);
   localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_STRB_W));
+  localparam int unsigned TRACE_SLOT_EVICT = 0;
+  localparam int unsigned TRACE_SLOT_ALLOCATE = 1;
+  localparam int unsigned TRACE_SLOT_LOAD_HIT = 2;
+  localparam int unsigned TRACE_SLOT_STORE_HIT = 3;
 
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
@@ -107,9 +111,10 @@ module kok_lbuf
   logic                    line_temporal_new;
   logic                    line_store_hit;
   logic  [      IDX_W-1:0] line_store_idx;
+  logic  [ LINE_WORDS-1:0] store_touch_new;
+  logic                    store_temporal_new;
   logic                    fill_present;
   logic                    victim_ok;
-  logic                    victim_none;
   logic  [      IDX_W-1:0] victim_idx;
   logic                    evict_valid;
   logic  [LINE_ADDR_W-1:0] evict_line;
@@ -304,6 +309,13 @@ module kok_lbuf
   assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q;
   assign store_take = store_go && line_store_hit;
 
+  // words written by the store, for its touch bits
+  logic [LINE_WORDS-1:0] store_touch;
+
+  always_comb begin
+    for (int unsigned w = 0; w < LINE_WORDS; w++) store_touch[w] = |store.strb[4*w+:4];
+  end
+
   // WAIT BUFFER
   kok_lbuf_wait #(
       .ENTRIES  (WAIT_ENTRIES),
@@ -372,12 +384,14 @@ module kok_lbuf
   logic                  deliver_sent;  // every waiting request answered
   logic                  deliver_install;  // line allocation still to do
   logic                  deliver_installed;
+  logic                  deliver_pinned;
   logic                  deliver_error;
   logic                  deliver_send;
   logic                  deliver_last;
   logic                  install_cancel;
   logic                  install_try;
   logic                  fill_take;
+  logic                  fill_pinned;  // no usable victim, delivered without allocating
   logic                  install_left;
   logic                  deliver_finish;
   logic                  done_pop;
@@ -389,7 +403,8 @@ module kok_lbuf
           || (kill_valid && (kill_all || kill_line == deliver_line)));
   assign install_try = deliver_valid && deliver_install && !install_cancel && !update_valid;
   assign fill_take = install_try && victim_ok;
-  assign install_left = deliver_install && !install_cancel && !fill_take;
+  assign fill_pinned = install_try && !victim_ok;
+  assign install_left = deliver_install && !install_cancel && !install_try;
   assign deliver_finish = deliver_valid && (deliver_sent || (deliver_send && deliver_last))
       && !install_left;
 
@@ -416,11 +431,13 @@ module kok_lbuf
       deliver_tag       <= done_head;
       deliver_sent      <= 1'b0;
       deliver_installed <= 1'b0;
+      deliver_pinned    <= 1'b0;
       deliver_error     <= done_error;
     end else begin
       if (deliver_send && !deliver_last) deliver_tag <= walk_next;
       if (deliver_send && deliver_last) deliver_sent <= 1'b1;
       if (fill_take) deliver_installed <= 1'b1;
+      if (fill_pinned) deliver_pinned <= 1'b1;
     end
   end
 
@@ -447,50 +464,52 @@ module kok_lbuf
 
   // LINES
   kok_lbuf_lines u_lines (
-      .clk              (clk),
-      .rst              (rst),
-      .load_line        (look.line),
-      .load_touch       (look.touch),
-      .load_hit         (line_load_hit),
-      .load_idx         (line_load_idx),
-      .load_touch_new   (line_touch_new),
-      .load_temporal_new(line_temporal_new),
-      .load_take        (load_take),
-      .store_line       (store.line),
-      .store_hit        (line_store_hit),
-      .store_idx        (line_store_idx),
-      .store_take       (store_take),
-      .read_done        (read_valid),
-      .read_idx         (read_idx),
-      .update_done      (update_valid),
-      .update_idx       (update_idx),
-      .fill_line        (deliver_line),
-      .fill_touch       (deliver_touch),
-      .fill_temporal    (deliver_temporal),
-      .fill_present     (fill_present),
-      .victim_ok        (victim_ok),
-      .victim_none      (victim_none),
-      .victim_idx       (victim_idx),
-      .fill_take        (fill_take),
-      .evict_valid      (evict_valid),
-      .evict_line       (evict_line),
-      .evict_touch      (evict_touch),
-      .evict_temporal   (evict_temporal),
-      .inval_valid      (kill_valid),
-      .inval_all        (kill_all),
-      .inval_line       (kill_line),
-      .drop_block       (fill_take),
-      .drop_valid       (drop_valid),
-      .drop_line        (drop_line),
-      .drop_touch       (drop_touch),
-      .drop_temporal    (drop_temporal),
-      .rd_en            (read_valid),
-      .rd_idx           (read_idx),
-      .rd_data          (line_rd_data),
-      .wr_en            (update_valid || fill_take),
-      .wr_idx           (update_valid ? update_idx : victim_idx),
-      .wr_data          (update_valid ? update_data : fill_data),
-      .wr_strb          (update_valid ? update_strb : '1)
+      .clk               (clk),
+      .rst               (rst),
+      .load_line         (look.line),
+      .load_touch        (look.touch),
+      .load_hit          (line_load_hit),
+      .load_idx          (line_load_idx),
+      .load_touch_new    (line_touch_new),
+      .load_temporal_new (line_temporal_new),
+      .load_take         (load_take),
+      .store_line        (store.line),
+      .store_touch       (store_touch),
+      .store_hit         (line_store_hit),
+      .store_idx         (line_store_idx),
+      .store_touch_new   (store_touch_new),
+      .store_temporal_new(store_temporal_new),
+      .store_take        (store_take),
+      .read_done         (read_valid),
+      .read_idx          (read_idx),
+      .update_done       (update_valid),
+      .update_idx        (update_idx),
+      .fill_line         (deliver_line),
+      .fill_touch        (deliver_touch),
+      .fill_temporal     (deliver_temporal),
+      .fill_present      (fill_present),
+      .victim_ok         (victim_ok),
+      .victim_idx        (victim_idx),
+      .fill_take         (fill_take),
+      .evict_valid       (evict_valid),
+      .evict_line        (evict_line),
+      .evict_touch       (evict_touch),
+      .evict_temporal    (evict_temporal),
+      .inval_valid       (kill_valid),
+      .inval_all         (kill_all),
+      .inval_line        (kill_line),
+      .drop_block        (fill_take),
+      .drop_valid        (drop_valid),
+      .drop_line         (drop_line),
+      .drop_touch        (drop_touch),
+      .drop_temporal     (drop_temporal),
+      .rd_en             (read_valid),
+      .rd_idx            (read_idx),
+      .rd_data           (line_rd_data),
+      .wr_en             (update_valid || fill_take),
+      .wr_idx            (update_valid ? update_idx : victim_idx),
+      .wr_data           (update_valid ? update_data : fill_data),
+      .wr_strb           (update_valid ? update_strb : '1)
   );
 
   // DETECTION TABLE
@@ -620,65 +639,47 @@ module kok_lbuf
   end
 
   // TRACE
-  // Evictions always win the port because they close a tour. An allocation
-  // beaten by an eviction waits in one slot, and a hit that finds the port
-  // taken is not traced.
-  trace_t trace_evict;
-  trace_t trace_alloc;
-  trace_t trace_hit;
-  logic   alloc_wait_valid;
-  trace_t alloc_wait;
-  logic   evict_now;
-  trace_t trace_next;
-  logic   trace_next_valid;
+  // One slot per event source. A line has at most one event per cycle, so
+  // the slots need no order among themselves.
+  trace_t [TRACE_SLOTS-1:0] trace_next;
+  logic   [TRACE_SLOTS-1:0] trace_next_valid;
 
-  assign evict_now = evict_valid || drop_valid;
-  assign trace_evict = evict_valid ?
+  assign trace_next_valid = {store_take, load_take, fill_take, evict_valid || drop_valid};
+  assign trace_next[TRACE_SLOT_EVICT] = evict_valid ?
       '{kind: TRACE_EVICT, line: evict_line, touch: evict_touch, temporal: evict_temporal} :
       '{kind: TRACE_EVICT, line: drop_line, touch: drop_touch, temporal: drop_temporal};
-  assign trace_alloc = '{
+  assign trace_next[TRACE_SLOT_ALLOCATE] = '{
           kind: TRACE_ALLOCATE,
           line: deliver_line,
           touch: deliver_touch,
           temporal: deliver_temporal
       };
-  assign trace_hit = '{
+  assign trace_next[TRACE_SLOT_LOAD_HIT] = '{
           kind: TRACE_HIT,
           line: look.line,
           touch: line_touch_new,
           temporal: line_temporal_new
       };
-
-  always_comb begin
-    trace_next_valid = 1'b1;
-    if (evict_now) trace_next = trace_evict;
-    else if (alloc_wait_valid) trace_next = alloc_wait;
-    else if (fill_take) trace_next = trace_alloc;
-    else if (load_take) trace_next = trace_hit;
-    else begin
-      trace_next = trace_hit;
-      trace_next_valid = 1'b0;
-    end
-  end
+  assign trace_next[TRACE_SLOT_STORE_HIT] = '{
+          kind: TRACE_HIT,
+          line: store.line,
+          touch: store_touch_new,
+          temporal: store_temporal_new
+      };
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      trace_valid      <= 1'b0;
-      alloc_wait_valid <= 1'b0;
-    end else begin
-      trace_valid <= trace_next_valid;
-      if (fill_take && (evict_now || alloc_wait_valid)) alloc_wait_valid <= 1'b1;
-      else if (!evict_now) alloc_wait_valid <= 1'b0;
-    end
+    if (rst) trace_valid <= '0;
+    else trace_valid <= trace_next_valid;
   end
 
-  always_ff @(posedge clk) begin
-    if (fill_take && (evict_now || alloc_wait_valid)) alloc_wait <= trace_alloc;
-    if (trace_next_valid) begin
-      trace_kind     <= trace_next.kind;
-      trace_line     <= trace_next.line;
-      trace_touch    <= trace_next.touch;
-      trace_temporal <= trace_next.temporal;
+  for (genvar t = 0; t < TRACE_SLOTS; t++) begin : g_trace
+    always_ff @(posedge clk) begin
+      if (trace_next_valid[t]) begin
+        trace_kind[2*t+:2]                     <= trace_next[t].kind;
+        trace_line[LINE_ADDR_W*t+:LINE_ADDR_W] <= trace_next[t].line;
+        trace_touch[LINE_WORDS*t+:LINE_WORDS]  <= trace_next[t].touch;
+        trace_temporal[t]                      <= trace_next[t].temporal;
+      end
     end
   end
 
@@ -687,17 +688,20 @@ module kok_lbuf
     if (rst) begin
       events <= '0;
     end else begin
-      events.lookup      <= look_go && look.indexed;
-      events.hit         <= load_take;
-      events.miss        <= alloc_valid && look.indexed;
-      events.mshr_join   <= join_valid;
-      events.allocate    <= fill_take;
-      events.evict       <= evict_now;
-      events.no_allocate <= deliver_finish && deliver_indexed && !deliver_installed && !fill_take;
-      events.all_pinned  <= install_try && victim_none;
-      events.axi_read    <= axi_arvalid && axi_arready;
-      events.axi_write   <= axi_awvalid && axi_awready;
-      events.bus_error   <= ack_error || read_error_report;
+      events.lookup <= look_go && look.indexed;
+      events.hit <= load_take;
+      events.store_lookup <= store_go;
+      events.store_hit <= store_take;
+      events.miss <= alloc_valid && look.indexed;
+      events.mshr_join <= join_valid;
+      events.allocate <= fill_take;
+      events.evict <= evict_valid || drop_valid;
+      events.no_allocate <= deliver_finish && deliver_indexed && !deliver_installed && !fill_take
+          && !deliver_pinned && !fill_pinned;
+      events.all_pinned <= fill_pinned;
+      events.axi_read <= axi_arvalid && axi_arready;
+      events.axi_write <= axi_awvalid && axi_awready;
+      events.bus_error <= ack_error || read_error_report;
     end
   end
 

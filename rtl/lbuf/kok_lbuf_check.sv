@@ -41,7 +41,12 @@ module kok_lbuf_check
     input logic                    skid_load_valid,
     input logic                    look_valid,
     input logic [WAIT_ENTRIES-1:0] wait_valid,
-    input logic [WAIT_ENTRIES-1:0] wait_in_flight
+    input logic [WAIT_ENTRIES-1:0] wait_in_flight,
+
+    input logic [            TRACE_SLOTS-1:0] trace_valid,
+    input logic [          2*TRACE_SLOTS-1:0] trace_kind,
+    input logic [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line,
+    input logic [           BUFFER_LINES-1:0] line_valid
 );
 
   localparam int unsigned WRITE_SLOTS = WRITES_OUTSTANDING + 8;  // AW ahead of B
@@ -211,6 +216,41 @@ module kok_lbuf_check
   a_loads_conserved :
   assert property (@(posedge clk) disable iff (rst) loads_accepted - loads_finished == loads_held);
 
+  // TRACE
+  // The lines held always equal the traced allocations less the traced
+  // evictions, so no tour event is lost or doubled.
+  int   trace_balance_q;
+  int   trace_delta;
+  logic trace_same_line;
+
+  always_comb begin
+    trace_delta = 0;
+    trace_same_line = 1'b0;
+    for (int unsigned t = 0; t < TRACE_SLOTS; t++) begin
+      if (trace_valid[t] && trace_kind[2*t+:2] == TRACE_ALLOCATE) trace_delta++;
+      if (trace_valid[t] && trace_kind[2*t+:2] == TRACE_EVICT) trace_delta--;
+      for (int unsigned u = 0; u < t; u++) begin
+        if (trace_valid[t] && trace_valid[u]
+            && trace_line[LINE_ADDR_W*t+:LINE_ADDR_W] == trace_line[LINE_ADDR_W*u+:LINE_ADDR_W]) begin
+          trace_same_line = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) trace_balance_q <= 0;
+    else trace_balance_q <= trace_balance_q + trace_delta;
+  end
+
+  a_trace_balanced :
+  assert property (@(posedge clk) disable iff (rst) trace_balance_q + trace_delta == $countones(
+      line_valid
+  ));
+
+  a_trace_lines_distinct :
+  assert property (@(posedge clk) disable iff (rst) !trace_same_line);
+
   // FILLS
   a_no_errored_allocation :
   assert property (@(posedge clk) disable iff (rst) fill_take |-> !deliver_error);
@@ -253,5 +293,9 @@ bind kok_lbuf kok_lbuf_check #(
     .skid_load_valid(skid_load_valid),
     .look_valid     (look_valid),
     .wait_valid     (u_wait.valid),
-    .wait_in_flight (u_wait.in_flight)
+    .wait_in_flight (u_wait.in_flight),
+    .trace_valid    (trace_valid),
+    .trace_kind     (trace_kind),
+    .trace_line     (trace_line),
+    .line_valid     (u_lines.valid)
 );

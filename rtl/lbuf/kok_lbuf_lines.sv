@@ -18,9 +18,12 @@ module kok_lbuf_lines
 
     // STORE LOOKUP
     input  logic [LINE_ADDR_W-1:0] store_line,
+    input  logic [ LINE_WORDS-1:0] store_touch,
     output logic                   store_hit,
     output logic [      IDX_W-1:0] store_idx,
-    input  logic                   store_take,  // hit enters the update stage
+    output logic [ LINE_WORDS-1:0] store_touch_new,
+    output logic                   store_temporal_new,
+    input  logic                   store_take,          // hit enters the update stage
 
     // PIN RELEASE
     input logic             read_done,
@@ -34,7 +37,6 @@ module kok_lbuf_lines
     input  logic                   fill_temporal,
     output logic                   fill_present,   // line already held
     output logic                   victim_ok,
-    output logic                   victim_none,    // every line pinned or being dropped
     output logic [      IDX_W-1:0] victim_idx,
     input  logic                   fill_take,
     output logic                   evict_valid,
@@ -64,6 +66,8 @@ module kok_lbuf_lines
 
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
   localparam int unsigned PICKS = 4;
+  localparam int unsigned AGE_FILLS = 2 * BUFFER_LINES;  // allocations without a hit
+  localparam int unsigned AGE_W = $clog2(AGE_FILLS + 1);
 
   typedef logic [BUFFER_LINES-1:0] mask_t;
 
@@ -74,6 +78,7 @@ module kok_lbuf_lines
   logic [LINE_ADDR_W-1:0] tag[BUFFER_LINES];
   logic [LINE_WORDS-1:0] touch[BUFFER_LINES];
   logic [PIN_W-1:0] pin[BUFFER_LINES];
+  logic [AGE_W-1:0] age[BUFFER_LINES];
   mask_t unpinned;
 
   // victim picks from the previous cycle
@@ -127,6 +132,8 @@ module kok_lbuf_lines
   assign load_temporal_new = temporal[load_idx] || ((touch[load_idx] & load_touch) != '0);
   assign store_hit = |store_match;
   assign store_idx = encode(store_match);
+  assign store_touch_new = touch[store_idx] | store_touch;
+  assign store_temporal_new = temporal[store_idx] || ((touch[store_idx] & store_touch) != '0);
   assign fill_present = |fill_match;
 
   // VICTIM PRESELECTION
@@ -184,7 +191,6 @@ module kok_lbuf_lines
   assign first_ok = (first_q != '0) && ((first_q & busy) == '0);
   assign second_ok = (second_q != '0) && (second_q != first_q) && ((second_q & busy) == '0);
   assign victim_ok = first_ok || second_ok;
-  assign victim_none = (first_q == '0);
   assign victim_idx = first_ok ? encode(first_q) : encode(second_q);
 
   assign evict_valid = fill_take && valid[victim_idx];
@@ -204,6 +210,20 @@ module kok_lbuf_lines
   assign drop_temporal = temporal[drop_idx];
 
   // STATE UPDATE
+  // A line that sees AGE_FILLS allocations of other lines without a hit of
+  // its own loses its temporal bit, so an old hot table cannot keep the
+  // buffer from a new one.
+  mask_t hit_now;
+  mask_t aged;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      hit_now[i] = (load_take && load_idx == IDX_W'(i)) || (store_take && store_idx == IDX_W'(i));
+      aged[i] = fill_take && victim_idx != IDX_W'(i) && !hit_now[i]
+          && age[i] == AGE_W'(AGE_FILLS - 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       valid       <= '0;
@@ -213,6 +233,7 @@ module kok_lbuf_lines
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i]   <= '0;
         touch[i] <= '0;
+        age[i]   <= '0;
       end
     end else begin
       last_fill_q <= fill_take;
@@ -223,11 +244,20 @@ module kok_lbuf_lines
             + PIN_W'(store_take && store_idx == IDX_W'(i))
             - PIN_W'(read_done && read_idx == IDX_W'(i))
             - PIN_W'(update_done && update_idx == IDX_W'(i));
+        if (hit_now[i]) age[i] <= '0;
+        else if (fill_take && age[i] != AGE_W'(AGE_FILLS)) age[i] <= age[i] + 1'b1;
       end
+
+      temporal <= temporal & ~aged;
 
       if (load_take) begin
         touch[load_idx]    <= load_touch_new;
         temporal[load_idx] <= load_temporal_new;
+      end
+
+      if (store_take) begin
+        touch[store_idx]    <= store_touch_new;
+        temporal[store_idx] <= store_temporal_new;
       end
 
       if (inval_valid) doomed <= doomed | inval_match;
@@ -242,6 +272,7 @@ module kok_lbuf_lines
         doomed[victim_idx]   <= 1'b0;
         touch[victim_idx]    <= fill_touch;
         temporal[victim_idx] <= fill_temporal;
+        age[victim_idx]      <= '0;
       end
     end
   end
@@ -256,13 +287,13 @@ module kok_lbuf_lines
   // RECENCY
   kok_lbuf_lru #(
       .ENTRIES(BUFFER_LINES),
-      .TOUCHES(2),
+      .TOUCHES(3),
       .PICKS  (PICKS)
   ) u_lru (
       .clk        (clk),
       .rst        (rst),
-      .touch_valid({fill_take, load_take}),
-      .touch_idx  ({victim_idx, load_idx}),
+      .touch_valid({fill_take, store_take, load_take}),
+      .touch_idx  ({victim_idx, store_idx, load_idx}),
       .pick_mask  (pick_mask),
       .pick_onehot(pick_onehot)
   );

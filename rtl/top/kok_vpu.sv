@@ -98,11 +98,11 @@ module kok_vpu
     output logic [         XLEN-1:0] counter_value,
 
     // TRACE
-    output logic                   trace_valid,
-    output logic [            1:0] trace_kind,
-    output logic [LINE_ADDR_W-1:0] trace_line,
-    output logic [ LINE_WORDS-1:0] trace_touch,
-    output logic                   trace_temporal
+    output logic [            TRACE_SLOTS-1:0] trace_valid,
+    output logic [          2*TRACE_SLOTS-1:0] trace_kind,
+    output logic [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line,
+    output logic [ TRACE_SLOTS*LINE_WORDS-1:0] trace_touch,
+    output logic [            TRACE_SLOTS-1:0] trace_temporal
 );
 
   // UNIT CONNECTIONS

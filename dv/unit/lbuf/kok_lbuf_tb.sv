@@ -32,7 +32,26 @@ module kok_lbuf_tb;
     logic measured;  // hot-table request from the second pass on
   } expect_t;
 
+  typedef struct {
+    touch_t touch;
+    logic   temporal;
+  } tour_t;
+
   localparam int unsigned WATCHDOG = 20000;  // cycles without progress
+
+  // event counts, in the order of the fields of lbuf_events_t
+  localparam int unsigned EVENTS = $bits(lbuf_events_t);
+  localparam int unsigned EV_LOOKUP = 0;
+  localparam int unsigned EV_HIT = 1;
+  localparam int unsigned EV_STORE_LOOKUP = 2;
+  localparam int unsigned EV_STORE_HIT = 3;
+  localparam int unsigned EV_JOIN = 5;
+  localparam int unsigned EV_ALLOCATE = 6;
+  localparam int unsigned EV_EVICT = 7;
+  localparam int unsigned EV_NO_ALLOCATE = 8;
+  localparam int unsigned EV_ALL_PINNED = 9;
+  localparam int unsigned EV_AXI_READ = 10;
+  localparam int unsigned EV_AXI_WRITE = 11;
   localparam int unsigned QUEUE_LIMIT = 4;
 
   logic clk = 1'b0;
@@ -43,54 +62,54 @@ module kok_lbuf_tb;
   // DESIGN UNDER TEST
   kok_lbuf_if lbuf ();
 
-  logic                          inval_valid;
-  logic                          inval_ready;
-  line_t                         inval_line;
-  logic                          inval_all;
-  logic                          axi_awvalid;
-  logic                          axi_awready;
-  logic         [  AXI_ID_W-1:0] axi_awid;
-  logic         [      PA_W-1:0] axi_awaddr;
-  logic         [           7:0] axi_awlen;
-  logic         [           2:0] axi_awsize;
-  logic         [           1:0] axi_awburst;
-  logic                          axi_awlock;
-  logic         [           3:0] axi_awcache;
-  logic         [           2:0] axi_awprot;
-  logic                          axi_wvalid;
-  logic                          axi_wready;
-  logic         [AXI_DATA_W-1:0] axi_wdata;
-  logic         [AXI_STRB_W-1:0] axi_wstrb;
-  logic                          axi_wlast;
-  logic                          axi_bvalid;
-  logic                          axi_bready;
-  logic         [  AXI_ID_W-1:0] axi_bid;
-  logic         [           1:0] axi_bresp;
-  logic                          axi_arvalid;
-  logic                          axi_arready;
-  logic         [  AXI_ID_W-1:0] axi_arid;
-  logic         [      PA_W-1:0] axi_araddr;
-  logic         [           7:0] axi_arlen;
-  logic         [           2:0] axi_arsize;
-  logic         [           1:0] axi_arburst;
-  logic                          axi_arlock;
-  logic         [           3:0] axi_arcache;
-  logic         [           2:0] axi_arprot;
-  logic                          axi_rvalid;
-  logic                          axi_rready;
-  logic         [  AXI_ID_W-1:0] axi_rid;
-  logic         [AXI_DATA_W-1:0] axi_rdata;
-  logic         [           1:0] axi_rresp;
-  logic                          axi_rlast;
-  logic                          bus_error_valid;
-  logic         [      PA_W-1:0] bus_error_addr;
-  logic                          bus_error_write;
-  logic                          trace_valid;
-  logic         [           1:0] trace_kind;
-  line_t                         trace_line;
-  touch_t                        trace_touch;
-  logic                          trace_temporal;
-  lbuf_events_t                  events;
+  logic                                       inval_valid;
+  logic                                       inval_ready;
+  line_t                                      inval_line;
+  logic                                       inval_all;
+  logic                                       axi_awvalid;
+  logic                                       axi_awready;
+  logic         [               AXI_ID_W-1:0] axi_awid;
+  logic         [                   PA_W-1:0] axi_awaddr;
+  logic         [                        7:0] axi_awlen;
+  logic         [                        2:0] axi_awsize;
+  logic         [                        1:0] axi_awburst;
+  logic                                       axi_awlock;
+  logic         [                        3:0] axi_awcache;
+  logic         [                        2:0] axi_awprot;
+  logic                                       axi_wvalid;
+  logic                                       axi_wready;
+  logic         [             AXI_DATA_W-1:0] axi_wdata;
+  logic         [             AXI_STRB_W-1:0] axi_wstrb;
+  logic                                       axi_wlast;
+  logic                                       axi_bvalid;
+  logic                                       axi_bready;
+  logic         [               AXI_ID_W-1:0] axi_bid;
+  logic         [                        1:0] axi_bresp;
+  logic                                       axi_arvalid;
+  logic                                       axi_arready;
+  logic         [               AXI_ID_W-1:0] axi_arid;
+  logic         [                   PA_W-1:0] axi_araddr;
+  logic         [                        7:0] axi_arlen;
+  logic         [                        2:0] axi_arsize;
+  logic         [                        1:0] axi_arburst;
+  logic                                       axi_arlock;
+  logic         [                        3:0] axi_arcache;
+  logic         [                        2:0] axi_arprot;
+  logic                                       axi_rvalid;
+  logic                                       axi_rready;
+  logic         [               AXI_ID_W-1:0] axi_rid;
+  logic         [             AXI_DATA_W-1:0] axi_rdata;
+  logic         [                        1:0] axi_rresp;
+  logic                                       axi_rlast;
+  logic                                       bus_error_valid;
+  logic         [                   PA_W-1:0] bus_error_addr;
+  logic                                       bus_error_write;
+  logic         [            TRACE_SLOTS-1:0] trace_valid;
+  logic         [          2*TRACE_SLOTS-1:0] trace_kind;
+  logic         [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line;
+  logic         [ TRACE_SLOTS*LINE_WORDS-1:0] trace_touch;
+  logic         [            TRACE_SLOTS-1:0] trace_temporal;
+  lbuf_events_t                               events;
 
   kok_lbuf u_dut (
       .clk            (clk),
@@ -219,7 +238,9 @@ module kok_lbuf_tb;
   int unsigned ack_index;  // next entry of the memory's B error order
   int unsigned errors;
   int unsigned trace_count[3];
-  int unsigned event_count[11];
+  int unsigned event_count[EVENTS];
+  int unsigned tour_class[4];  // NTNS, NTS, TNS, TS
+  tour_t tours[line_t];  // open tours by line
   int unsigned first_cycle_loads;  // accepted in the first cycle after reset
   int unsigned second_choice;  // fills that took the second victim
   int unsigned victim_retry;  // cycles a fill found no usable victim
@@ -418,6 +439,7 @@ module kok_lbuf_tb;
         );
     end
     if (rst) begin
+      tours.delete();
       if (lbuf.ld_ready || lbuf.st_ready || inval_ready || axi_rready || axi_bready) begin
         fail("a port is ready during reset");
       end
@@ -495,10 +517,41 @@ module kok_lbuf_tb;
         if (bus_error_addr[LINE_OFFSET_W-1:0] != '0) fail("bus error address not line aligned");
       end
 
-      if (trace_valid) begin
-        if (trace_kind > TRACE_EVICT) fail("unknown trace kind");
-        else trace_count[trace_kind]++;
-        if (trace_kind != TRACE_HIT && trace_touch == '0) fail("traced tour with no word touched");
+      // Events of one cycle concern distinct lines, so slot order is free.
+      for (int unsigned t = 0; t < TRACE_SLOTS; t++) begin
+        if (trace_valid[t]) begin
+          trace_kind_e kind;
+          line_t line;
+          tour_t event_tour;
+          kind = trace_kind_e'(trace_kind[2*t+:2]);
+          line = trace_line[LINE_ADDR_W*t+:LINE_ADDR_W];
+          event_tour.touch = trace_touch[LINE_WORDS*t+:LINE_WORDS];
+          event_tour.temporal = trace_temporal[t];
+          for (int unsigned u = 0; u < t; u++) begin
+            if (trace_valid[u] && trace_line[LINE_ADDR_W*u+:LINE_ADDR_W] == line) begin
+              fail($sformatf("two events of line %h in one cycle", line));
+            end
+          end
+          if (kind > TRACE_EVICT) begin
+            fail("unknown trace kind");
+          end else begin
+            trace_count[kind]++;
+            if (kind == TRACE_ALLOCATE) begin
+              if (tours.exists(line)) fail($sformatf("line %h allocated twice", line));
+              if (event_tour.touch == '0) fail("allocation with no word touched");
+              tours[line] = event_tour;
+            end else if (!tours.exists(line)) begin
+              fail($sformatf("trace event of line %h outside a tour", line));
+            end else begin
+              if ((tours[line].touch & ~event_tour.touch) != '0) fail("touch bits lost in a tour");
+              tours[line] = event_tour;
+              if (kind == TRACE_EVICT) begin
+                tour_class[2*event_tour.temporal+($countones(event_tour.touch)>1)]++;
+                tours.delete(line);
+              end
+            end
+          end
+        end
       end
       if (u_dut.look_park && u_dut.look_wait_write) parked_write++;
       if (u_dut.look_park && !u_dut.look_wait_write) parked_mshr++;
@@ -508,7 +561,7 @@ module kok_lbuf_tb;
         hot_lookups++;
         if (u_dut.look_hit) hot_hits++;
       end
-      for (int unsigned e = 0; e < 11; e++) event_count[e] += int'(events[10-e]);
+      for (int unsigned e = 0; e < EVENTS; e++) event_count[e] += int'(events[EVENTS-1-e]);
 
       // new traffic
       if (generate_on && ops_left > 0 && !inval_fence) generate_op();
@@ -605,6 +658,39 @@ module kok_lbuf_tb;
     drain();
   endtask
 
+  // The hot table is 1.5 KB on the large build and 384 B on the small one,
+  // and the sparse region is 64 KB and 16 KB. Hits are counted from the
+  // second pass on.
+  task automatic hot_table(string name, int unsigned errors_before);
+    hot_mode = 1'b1;
+    hot_table_lines = (BUFFER_LINES == 32) ? 24 : 6;
+    sparse_lines = (BUFFER_LINES == 32) ? 1024 : 256;
+    hot_next = 0;
+    sparse_next = 0;
+    hot_lookups = 0;
+    hot_hits = 0;
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    u_mem.ready_pct = 100;
+    u_mem.valid_pct = 100;
+    run_ops(sparse_lines * 2 * 4);
+    $display("  hot table hits from the second pass: %0d of %0d (%0d.%01d%%)", hot_hits,
+             hot_lookups, hot_hits * 100 / hot_lookups, (hot_hits * 1000 / hot_lookups) % 10);
+    finish_test(name, errors_before, hot_hits * 10 >= hot_lookups * 9 && hot_lookups > 0,
+                "hot table hit rate below 90%");
+  endtask
+
+  // Invalidates every line and waits until each has been dropped, which
+  // closes every open tour.
+  task automatic close_tours();
+    @(negedge clk);
+    inval_pending  = 1'b1;
+    inval_req_all  = 1'b1;
+    inval_req_line = '0;
+    drain();
+    repeat (BUFFER_LINES + 8) @(posedge clk);
+  endtask
+
   // TEST SEQUENCE
   int unsigned passed;
   int unsigned failed;
@@ -674,21 +760,38 @@ module kok_lbuf_tb;
     if (!extra_ok) fail(extra);
     // A handshake in the last cycle before a reset is seen by the memory
     // but its event is cleared, so the reset test skips this comparison.
-    if (count_axi_events && (event_count[8] != u_mem.ar_count - ar_count_start)
-        || count_axi_events && (event_count[9] != u_mem.aw_count - aw_count_start)) begin
+    if (count_axi_events && (event_count[EV_AXI_READ] != u_mem.ar_count - ar_count_start)
+        || count_axi_events && (event_count[EV_AXI_WRITE] != u_mem.aw_count - aw_count_start)) begin
       fail($sformatf(
            "AXI events %0d/%0d, handshakes %0d/%0d",
-           event_count[8],
-           event_count[9],
+           event_count[EV_AXI_READ],
+           event_count[EV_AXI_WRITE],
            u_mem.ar_count - ar_count_start,
            u_mem.aw_count - aw_count_start
+           ));
+    end
+    // Every allocation, hit and eviction is traced, and every closed tour
+    // falls in one class.
+    if (trace_count[TRACE_ALLOCATE] != event_count[EV_ALLOCATE]
+        || trace_count[TRACE_EVICT] != event_count[EV_EVICT]
+        || trace_count[TRACE_HIT] != event_count[EV_HIT] + event_count[EV_STORE_HIT]
+        || tour_class.sum() != trace_count[TRACE_EVICT]) begin
+      fail($sformatf(
+           "traced %0d/%0d/%0d events, counted %0d/%0d/%0d, classified %0d tours",
+           trace_count[TRACE_ALLOCATE],
+           trace_count[TRACE_HIT],
+           trace_count[TRACE_EVICT],
+           event_count[EV_ALLOCATE],
+           event_count[EV_HIT] + event_count[EV_STORE_HIT],
+           event_count[EV_EVICT],
+           tour_class.sum()
            ));
     end
     if (errors == errors_before) begin
       passed++;
       $display("PASS %s (loads %0d, stores %0d, traces %0d/%0d/%0d, no victim %0d, parked %0d/%0d)",
                name, loads_done, stores_done, trace_count[TRACE_ALLOCATE], trace_count[TRACE_HIT],
-               trace_count[TRACE_EVICT], event_count[7], parked_write, parked_mshr);
+               trace_count[TRACE_EVICT], event_count[EV_ALL_PINNED], parked_write, parked_mshr);
     end else begin
       failed++;
       $display("FAIL %s", name);
@@ -702,6 +805,7 @@ module kok_lbuf_tb;
     bus_error_reads = 0;
     bus_error_writes = 0;
     trace_count = '{default: 0};
+    tour_class = '{default: 0};
     second_choice = 0;
     victim_retry = 0;
     parked_write = 0;
@@ -742,7 +846,8 @@ module kok_lbuf_tb;
     start_test();
     indexed_pct = 0;
     run_ops(2000);
-    finish_test("bypass", errors_before, event_count[0] == 0, "lookup counted for a bypass load");
+    finish_test("bypass", errors_before, event_count[EV_LOOKUP] == 0,
+                "lookup counted for a bypass load");
 
     // hot lines: hits and joins
     errors_before = errors;
@@ -752,7 +857,7 @@ module kok_lbuf_tb;
     load_pct = 90;
     pool_lines = BUFFER_LINES / 2;
     run_ops(3000);
-    finish_test("hits", errors_before, event_count[1] > 0 && event_count[3] > 0,
+    finish_test("hits", errors_before, event_count[EV_HIT] > 0 && event_count[EV_JOIN] > 0,
                 "no hit or no join seen");
 
     // joins behind a few slow lines, which invalidations keep dropping
@@ -767,7 +872,7 @@ module kok_lbuf_tb;
     u_mem.latency_min = 60;
     u_mem.latency_max = 80;
     run_ops(3000);
-    finish_test("joins", errors_before, event_count[3] > 100, "too few joins");
+    finish_test("joins", errors_before, event_count[EV_JOIN] > 100, "too few joins");
 
     // read and write races on one or two lines
     errors_before = errors;
@@ -793,7 +898,7 @@ module kok_lbuf_tb;
     touch_words = 1;
     run_ops(6000);
     finish_test("eviction", errors_before,
-                event_count[5] > 0 && event_count[6] > 0 && trace_count[TRACE_EVICT] > 0,
+                event_count[EV_EVICT] > 0 && event_count[EV_NO_ALLOCATE] > 0 && trace_count[TRACE_EVICT] > 0,
                 "no eviction or no non-allocating fill");
 
     // hits and store updates on every line while fills look for victims
@@ -811,7 +916,7 @@ module kok_lbuf_tb;
     run_ops(8000);
     $display("  second victim taken %0d times, no usable victim in %0d cycles", second_choice,
              victim_retry);
-    finish_test("pin_pressure", errors_before, event_count[4] > 0 && second_choice > 0,
+    finish_test("pin_pressure", errors_before, event_count[EV_ALLOCATE] > 0 && second_choice > 0,
                 "no allocation or no second victim choice");
 
     // invalidations, with memory changed behind the buffer
@@ -894,26 +999,9 @@ module kok_lbuf_tb;
                 "load not accepted in the first cycle after reset");
 
     // Hot table beside a sparse gather that touches each line once per pass.
-    // The table is 1.5 KB on the large build and 384 B on the small one, and
-    // the sparse region is 64 KB and 16 KB.
     errors_before = errors;
     start_test();
-    hot_mode = 1'b1;
-    hot_table_lines = (BUFFER_LINES == 32) ? 24 : 6;
-    sparse_lines = (BUFFER_LINES == 32) ? 1024 : 256;
-    hot_next = 0;
-    sparse_next = 0;
-    hot_lookups = 0;
-    hot_hits = 0;
-    u_mem.latency_min = 40;
-    u_mem.latency_max = 40;
-    u_mem.ready_pct = 100;
-    u_mem.valid_pct = 100;
-    run_ops(sparse_lines * 2 * 4);
-    $display("  hot table hits from the second pass: %0d of %0d (%0d.%01d%%)", hot_hits,
-             hot_lookups, hot_hits * 100 / hot_lookups, (hot_hits * 1000 / hot_lookups) % 10);
-    finish_test("hot_table", errors_before, hot_hits * 10 >= hot_lookups * 9 && hot_lookups > 0,
-                "hot table hit rate below 90%");
+    hot_table("hot_table", errors_before);
 
     // A hit in the cycle its line is invalidated pins the line, so the line
     // is still valid when the next load looks it up and must miss.
@@ -945,7 +1033,8 @@ module kok_lbuf_tb;
       expects[3].expect_data = value;
       drain();
     end
-    finish_test("inval_race", errors_before, event_count[1] >= 20, "the first load did not hit");
+    finish_test("inval_race", errors_before, event_count[EV_HIT] >= 20,
+                "the first load did not hit");
 
     // everything at once
     errors_before = errors;
@@ -1042,6 +1131,146 @@ module kok_lbuf_tb;
       finish_test("wait_aside", errors_before, mismatches == 0 && respond_at.exists(first_seq[1] - 1
                   ) && respond_at[first_seq[1]-1] - base[1] > 40, $sformatf(
                   "%0d stream requests slowed by the waiting load", mismatches));
+    end
+
+    // Hits, store hits, fills with evictions and drops colliding in the same
+    // cycles. Every event must be traced and every tour closed in one class.
+    errors_before = errors;
+    start_test();
+    begin
+      int unsigned collisions;
+      indexed_pct = 100;
+      load_pct = 60;
+      store_pct = 36;
+      inval_pct = 4;
+      inval_all_pct = 10;
+      pool_lines = BUFFER_LINES * 2;
+      hot_lines = BUFFER_LINES / 2;
+      touch_words = 4;
+      u_mem.latency_min = 1;
+      u_mem.latency_max = 8;
+      u_mem.ready_pct = 100;
+      u_mem.valid_pct = 100;
+      collisions = 0;
+      fork
+        begin
+          run_ops(8000);
+          close_tours();
+        end
+        while (generate_on || ops_left > 0 || inval_pending) begin
+          @(posedge clk);
+          if ($countones(trace_valid) >= 3) collisions++;
+        end
+      join
+      $display("  cycles with three or more events %0d, tours NTNS %0d NTS %0d TNS %0d TS %0d",
+               collisions, tour_class[0], tour_class[1], tour_class[2], tour_class[3]);
+      finish_test("trace_stress", errors_before,
+                  collisions > 0 && tours.size() == 0
+                  && tour_class.sum() == trace_count[TRACE_ALLOCATE]
+                  && event_count[EV_STORE_HIT] > 0,
+                  $sformatf(
+                  "%0d collisions, %0d tours left open, %0d of %0d tours classified",
+                  collisions,
+                  tours.size(),
+                  tour_class.sum(),
+                  trace_count[TRACE_ALLOCATE]
+                  ));
+    end
+
+    // Histogram: gather a bin, add, scatter it back, over a table that fits
+    // the buffer. Each word is read once, so only the stores make lines
+    // temporal.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 10;
+    begin
+      int unsigned table_lines;
+      int unsigned elements[$];
+      int unsigned stores_before;
+      table_lines = BUFFER_LINES / 2;
+      for (int unsigned b = 0; b < table_lines * LINE_WORDS; b++) elements.push_back(b);
+      elements.shuffle();
+      foreach (elements[i]) begin
+        line_t  line;
+        touch_t word;
+        line = pool_base + line_t'(6000 + elements[i] / LINE_WORDS);
+        word = touch_t'(1) << (elements[i] % LINE_WORDS);
+        @(negedge clk);
+        queue_request(line, 0, 1'b1, word);
+        while (tag_busy[0]) @(negedge clk);
+        queue_store(line, word);
+      end
+      drain();
+      stores_before = event_count[EV_STORE_HIT];
+      close_tours();
+      $display("  store hits %0d, tours NTNS %0d NTS %0d TNS %0d TS %0d", stores_before,
+               tour_class[0], tour_class[1], tour_class[2], tour_class[3]);
+      finish_test("histogram", errors_before,
+                  tour_class[3] == table_lines && tour_class.sum() == table_lines
+                  && stores_before == table_lines * LINE_WORDS,
+                  "histogram lines not classified temporal and spatial");
+    end
+
+    // The hot-table measurement again, starting from a buffer full of
+    // temporal lines of an older table that is never used again.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 10;
+    for (int unsigned k = 0; k < BUFFER_LINES; k++) begin
+      for (int unsigned pass = 0; pass < 2; pass++) begin
+        @(negedge clk);
+        queue_request(pool_base + line_t'(200000 + k), 0, 1'b1, touch_t'(1));
+        drain();
+      end
+    end
+    if (u_dut.u_lines.valid != '1 || u_dut.u_lines.temporal != '1) begin
+      fail("the old table does not fill the buffer with temporal lines");
+    end
+    hot_table("hot_table_aged", errors_before);
+
+    // One request at a time, so no request joins a miss: half the buffer of
+    // new hot lines, always on the same word, alternating with sparse lines,
+    // behind a buffer full of old temporal lines. The hot lines become
+    // resident only once the old lines have aged.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 10;
+    begin
+      int unsigned hot_count;
+      int unsigned rounds;
+      int unsigned late_hits;
+      int unsigned late_lookups;
+      hot_count = BUFFER_LINES / 2;
+      rounds = 24 * BUFFER_LINES;
+      for (int unsigned k = 0; k < BUFFER_LINES; k++) begin
+        for (int unsigned pass = 0; pass < 2; pass++) begin
+          @(negedge clk);
+          queue_request(pool_base + line_t'(300000 + k), 0, 1'b1, touch_t'(1));
+          drain();
+        end
+      end
+      late_hits = 0;
+      late_lookups = 0;
+      for (int unsigned r = 0; r < rounds; r++) begin
+        int unsigned hits_before;
+        @(negedge clk);
+        queue_request(pool_base + line_t'(310000 + r), 0, 1'b1, touch_t'(1));
+        drain();
+        hits_before = event_count[EV_HIT];
+        @(negedge clk);
+        queue_request(pool_base + line_t'(320000 + r % hot_count), 0, 1'b1, touch_t'(1));
+        drain();
+        if (r >= rounds / 2) begin
+          late_lookups++;
+          late_hits += event_count[EV_HIT] - hits_before;
+        end
+      end
+      $display("  hot hits in the second half: %0d of %0d", late_hits, late_lookups);
+      finish_test("aging", errors_before, late_hits * 10 >= late_lookups * 9,
+                  "new hot lines did not displace the old temporal lines");
     end
 
     if (u_mem.protocol_errors != 0) begin
