@@ -99,6 +99,13 @@ void get_bits(const VlWide<N>& signal, std::vector<uint8_t>& bits, size_t count)
   for (size_t b = 0; b < count; b++) bits[b] = (signal[b / 32] >> (b % 32)) & 1;
 }
 
+template <std::size_t N>
+uint64_t field(const VlWide<N>& signal, size_t lsb, size_t width) {
+  uint64_t value = 0;
+  for (size_t b = 0; b < width; b++) value |= uint64_t((signal[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1) << b;
+  return value;
+}
+
 }  // namespace
 
 // The model reads zeros from lines whose fills fail and drops its writes to
@@ -335,11 +342,14 @@ void Harness::sample_and_clock() {
   s.bus_error_valid = top_->bus_error_valid;
   s.bus_error_write = top_->bus_error_write;
   s.bus_error_addr = top_->bus_error_addr;
-  s.trace_valid = top_->trace_valid;
-  s.trace_kind = top_->trace_kind;
-  s.trace_line = top_->trace_line;
-  s.trace_touch = top_->trace_touch;
-  s.trace_temporal = top_->trace_temporal;
+  for (unsigned t = 0; t < 4; t++) {
+    Sample::TraceEvent& e = s.trace[t];
+    e.valid = (top_->trace_valid >> t) & 1;
+    e.kind = (top_->trace_kind >> (2 * t)) & 3;
+    e.line = field(top_->trace_line, 50 * t, 50);
+    e.touch = (top_->trace_touch >> (16 * t)) & 0xffff;
+    e.temporal = (top_->trace_temporal >> t) & 1;
+  }
   s.counter_value = top_->counter_value;
 
   AxiRequest& a = s.axi;
@@ -389,7 +399,7 @@ void Harness::check_reset_outputs() {
   const Sample& s = s_;
   const AxiRequest& a = s.axi;
   if (s.dispatch_ready || s.inval_ready || top_->resp_valid || s.mmu_req_valid || top_->mmu_flush_ready ||
-      a.awvalid || a.wvalid || a.bready || a.arvalid || a.rready || s.trace_valid || s.bus_error_valid)
+      a.awvalid || a.wvalid || a.bready || a.arvalid || a.rready || top_->trace_valid || s.bus_error_valid)
     fail("a valid or ready output is high during reset");
 }
 
@@ -500,21 +510,24 @@ void Harness::process_transfers() {
   }
 
   // TRACE
-  if (s.trace_valid) {
-    auto it = tours_.find(s.trace_line);
-    if (s.trace_kind == 0) {
+  // Events of one cycle concern distinct lines, so the slots are taken in
+  // any order.
+  for (const Sample::TraceEvent& e : s.trace) {
+    if (!e.valid) continue;
+    auto it = tours_.find(e.line);
+    if (e.kind == 0) {
       if (it != tours_.end()) tours_replaced_++;
-      tours_[s.trace_line] = {s.trace_touch, s.trace_temporal};
-    } else if (s.trace_kind == 1 || s.trace_kind == 2) {
+      tours_[e.line] = {e.touch, e.temporal};
+    } else if (e.kind == 1 || e.kind == 2) {
       if (it == tours_.end()) {
-        fail("trace " + std::string(s.trace_kind == 1 ? "hit" : "eviction") + " of line " +
-             hex(s.trace_line << 6) + " that was never allocated");
+        fail("trace " + std::string(e.kind == 1 ? "hit" : "eviction") + " of line " + hex(e.line << 6) +
+             " that was never allocated");
       } else {
-        if ((it->second.touch & ~s.trace_touch) != 0) fail("trace touch bitmap lost bits within a tour");
-        it->second = {s.trace_touch, s.trace_temporal};
-        if (s.trace_kind == 2) {
-          bool spatial = __builtin_popcount(s.trace_touch) > 1;
-          tour_classes_[(s.trace_temporal ? 2 : 0) + (spatial ? 1 : 0)]++;
+        if ((it->second.touch & ~e.touch) != 0) fail("trace touch bitmap lost bits within a tour");
+        it->second = {e.touch, e.temporal};
+        if (e.kind == 2) {
+          bool spatial = __builtin_popcount(e.touch) > 1;
+          tour_classes_[(e.temporal ? 2 : 0) + (spatial ? 1 : 0)]++;
           tours_.erase(it);
         }
       }

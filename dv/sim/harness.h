@@ -182,11 +182,13 @@ class Harness {
     bool busy, stores_pending, loads_pending;
     bool bus_error_valid, bus_error_write;
     uint64_t bus_error_addr;
-    bool trace_valid;
-    unsigned trace_kind;
-    uint64_t trace_line;
-    unsigned trace_touch;
-    bool trace_temporal;
+    struct TraceEvent {
+      bool valid;
+      unsigned kind;
+      uint64_t line;
+      unsigned touch;
+      bool temporal;
+    } trace[4];  // one per trace slot
     uint64_t counter_value;
     AxiRequest axi;
     bool resp, mmu;  // offered and not yet accepted
