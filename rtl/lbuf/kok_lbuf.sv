@@ -115,6 +115,7 @@ module kok_lbuf
   logic                    store_temporal_new;
   logic                    fill_present;
   logic                    victim_ok;
+  logic                    victim_none;
   logic  [      IDX_W-1:0] victim_idx;
   logic                    evict_valid;
   logic  [LINE_ADDR_W-1:0] evict_line;
@@ -125,6 +126,10 @@ module kok_lbuf
   logic  [ LINE_WORDS-1:0] drop_touch;
   logic                    drop_temporal;
   logic  [  LINE_BITS-1:0] line_rd_data;
+  logic                    fetch_valid;
+  logic  [      IDX_W-1:0] fetch_idx;
+  logic                    merge_valid;
+  logic  [      IDX_W-1:0] merge_idx;
   logic                    nontemporal;
   logic                    join_hit;
   logic                    mshr_store_blocked;
@@ -216,6 +221,7 @@ module kok_lbuf
   // aside into the wait buffer. New misses also step aside while older ones
   // wait for an MSHR, unless the buffer is full.
   logic deliver_starved_q;
+  logic store_starved_q;
   logic look_hit;
   logic look_join;
   logic look_new;
@@ -232,7 +238,7 @@ module kok_lbuf
   assign look_hit = look.indexed && line_load_hit;
   assign look_join = look.indexed && !line_load_hit && join_hit;
   assign look_new = !look_hit && !look_join;
-  assign look_hold = deliver_starved_q;
+  assign look_hold = deliver_starved_q || store_starved_q;
   assign look_wait_write = write_load_blocked;
   assign look_wait_mshr = look_new
       && (!(mshr_free && mshr_request_ready) || (wait_mshr && wait_room && !look_replay));
@@ -306,7 +312,11 @@ module kok_lbuf
   assign store_blocked = mshr_store_blocked || wait_store_blocked
       || (skid_load_valid && skid_load.line == store.line)
       || (look_valid && look.line == store.line);
-  assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q;
+  // A store hit reads its line in the next cycle, which a load hit taken now
+  // also needs. The load wins, and the lookup stage then holds for a cycle,
+  // so a run of hits never starves the stores.
+  assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q
+      && !(line_store_hit && load_take);
   assign store_take = store_go && line_store_hit;
 
   // words written by the store, for its touch bits
@@ -345,25 +355,6 @@ module kok_lbuf
       .store_blocked (wait_store_blocked)
   );
 
-  // in-place update of a held line
-  logic                  update_valid;
-  logic [     IDX_W-1:0] update_idx;
-  logic [ LINE_BITS-1:0] update_data;
-  logic [LINE_BYTES-1:0] update_strb;
-
-  always_ff @(posedge clk) begin
-    if (rst) update_valid <= 1'b0;
-    else update_valid <= store_take;
-  end
-
-  always_ff @(posedge clk) begin
-    if (store_take) begin
-      update_idx  <= line_store_idx;
-      update_data <= store.data;
-      update_strb <= store.strb;
-    end
-  end
-
   // INVALIDATE
   // A write error invalidates its line through the same port, ahead of the core.
   logic                   inval_fire;
@@ -401,10 +392,10 @@ module kok_lbuf
   assign install_cancel = deliver_valid && deliver_install
       && (!deliver_fill || fill_present
           || (kill_valid && (kill_all || kill_line == deliver_line)));
-  assign install_try = deliver_valid && deliver_install && !install_cancel && !update_valid;
+  assign install_try = deliver_valid && deliver_install && !install_cancel && !merge_valid;
   assign fill_take = install_try && victim_ok;
-  assign fill_pinned = install_try && !victim_ok;
-  assign install_left = deliver_install && !install_cancel && !install_try;
+  assign fill_pinned = install_try && victim_none;
+  assign install_left = deliver_install && !install_cancel && !fill_take && !fill_pinned;
   assign deliver_finish = deliver_valid && (deliver_sent || (deliver_send && deliver_last))
       && !install_left;
 
@@ -447,9 +438,12 @@ module kok_lbuf
     if (rst) begin
       deliver_starved_q <= 1'b0;
       fill_starved_q    <= 1'b0;
+      store_starved_q   <= 1'b0;
     end else begin
       deliver_starved_q <= deliver_valid && !deliver_sent && hit_rsp_valid;
-      fill_starved_q    <= deliver_valid && deliver_install && !install_cancel && update_valid;
+      fill_starved_q <= deliver_valid && deliver_install && !install_cancel && merge_valid;
+      store_starved_q   <= store_valid && !store_blocked && write_ready && !fill_starved_q
+          && line_store_hit && load_take;
     end
   end
 
@@ -482,13 +476,16 @@ module kok_lbuf
       .store_take        (store_take),
       .read_done         (read_valid),
       .read_idx          (read_idx),
-      .update_done       (update_valid),
-      .update_idx        (update_idx),
+      .fetch_valid       (fetch_valid),
+      .fetch_idx         (fetch_idx),
+      .update_done       (merge_valid),
+      .update_idx        (merge_idx),
       .fill_line         (deliver_line),
       .fill_touch        (deliver_touch),
       .fill_temporal     (deliver_temporal),
       .fill_present      (fill_present),
       .victim_ok         (victim_ok),
+      .victim_none       (victim_none),
       .victim_idx        (victim_idx),
       .fill_take         (fill_take),
       .evict_valid       (evict_valid),
@@ -502,14 +499,27 @@ module kok_lbuf
       .drop_valid        (drop_valid),
       .drop_line         (drop_line),
       .drop_touch        (drop_touch),
-      .drop_temporal     (drop_temporal),
-      .rd_en             (read_valid),
-      .rd_idx            (read_idx),
-      .rd_data           (line_rd_data),
-      .wr_en             (update_valid || fill_take),
-      .wr_idx            (update_valid ? update_idx : victim_idx),
-      .wr_data           (update_valid ? update_data : fill_data),
-      .wr_strb           (update_valid ? update_strb : '1)
+      .drop_temporal     (drop_temporal)
+  );
+
+  // LINE DATA
+  kok_lbuf_data u_data (
+      .clk        (clk),
+      .rst        (rst),
+      .read_valid (read_valid),
+      .read_idx   (read_idx),
+      .read_data  (line_rd_data),
+      .store_take (store_take),
+      .store_idx  (line_store_idx),
+      .store_data (store.data),
+      .store_strb (store.strb),
+      .fetch_valid(fetch_valid),
+      .fetch_idx  (fetch_idx),
+      .merge_valid(merge_valid),
+      .merge_idx  (merge_idx),
+      .fill_take  (fill_take),
+      .fill_idx   (victim_idx),
+      .fill_data  (fill_data)
   );
 
   // DETECTION TABLE

@@ -34,6 +34,8 @@ module kok_lbuf_check
     input logic                  axi_rlast,
 
     input logic fill_take,
+    input logic fill_pinned,
+    input logic install_left,
     input logic deliver_error,
 
     input logic                    ld_accept,
@@ -255,6 +257,10 @@ module kok_lbuf_check
   a_no_errored_allocation :
   assert property (@(posedge clk) disable iff (rst) fill_take |-> !deliver_error);
 
+  // A fill with no victim at all is done with its install in that cycle.
+  a_pinned_fill_done :
+  assert property (@(posedge clk) disable iff (rst) fill_pinned |-> !fill_take && !install_left);
+
 endmodule
 
 bind kok_lbuf kok_lbuf_check #(
@@ -287,6 +293,8 @@ bind kok_lbuf kok_lbuf_check #(
     .axi_rid        (axi_rid),
     .axi_rlast      (axi_rlast),
     .fill_take      (fill_take),
+    .fill_pinned    (fill_pinned),
+    .install_left   (install_left),
     .deliver_error  (deliver_error),
     .ld_accept      (ld_accept),
     .look_go        (look_go),

@@ -26,6 +26,8 @@ module kok_lbuf_lines
     input  logic                   store_take,          // hit enters the update stage
 
     // PIN RELEASE
+    input logic             fetch_valid,  // store reading its line, still pinned
+    input logic [IDX_W-1:0] fetch_idx,
     input logic             read_done,
     input logic [IDX_W-1:0] read_idx,
     input logic             update_done,
@@ -37,6 +39,7 @@ module kok_lbuf_lines
     input  logic                   fill_temporal,
     output logic                   fill_present,   // line already held
     output logic                   victim_ok,
+    output logic                   victim_none,    // every line pinned or being dropped
     output logic [      IDX_W-1:0] victim_idx,
     input  logic                   fill_take,
     output logic                   evict_valid,
@@ -52,16 +55,7 @@ module kok_lbuf_lines
     output logic                   drop_valid,
     output logic [LINE_ADDR_W-1:0] drop_line,
     output logic [ LINE_WORDS-1:0] drop_touch,
-    output logic                   drop_temporal,
-
-    // DATA
-    input  logic                  rd_en,
-    input  logic [     IDX_W-1:0] rd_idx,
-    output logic [ LINE_BITS-1:0] rd_data,
-    input  logic                  wr_en,
-    input  logic [     IDX_W-1:0] wr_idx,
-    input  logic [ LINE_BITS-1:0] wr_data,
-    input  logic [LINE_BYTES-1:0] wr_strb
+    output logic                   drop_temporal
 );
 
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
@@ -185,12 +179,14 @@ module kok_lbuf_lines
     if (load_hit) busy = busy | load_match;
     if (store_hit) busy = busy | store_match;
     if (read_done) busy = busy | decode(read_idx);
+    if (fetch_valid) busy = busy | decode(fetch_idx);
     if (last_fill_q) busy = busy | decode(last_fill_idx_q);
   end
 
   assign first_ok = (first_q != '0) && ((first_q & busy) == '0);
   assign second_ok = (second_q != '0) && (second_q != first_q) && ((second_q & busy) == '0);
   assign victim_ok = first_ok || second_ok;
+  assign victim_none = (first_q == '0);
   assign victim_idx = first_ok ? encode(first_q) : encode(second_q);
 
   assign evict_valid = fill_take && valid[victim_idx];
@@ -296,30 +292,6 @@ module kok_lbuf_lines
       .touch_idx  ({victim_idx, store_idx, load_idx}),
       .pick_mask  (pick_mask),
       .pick_onehot(pick_onehot)
-  );
-
-  // LINE DATA
-  // The second read port stays idle. This wrapper is the one with byte write
-  // enables, which store updates need.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LINE_BITS-1:0] spare_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kok_ram_2r1w #(
-      .WIDTH(LINE_BITS),
-      .DEPTH(BUFFER_LINES)
-  ) u_data (
-      .clk     (clk),
-      .rd0_en  (rd_en),
-      .rd0_addr(rd_idx),
-      .rd0_data(rd_data),
-      .rd1_en  (1'b0),
-      .rd1_addr('0),
-      .rd1_data(spare_rd_data),
-      .wr_en   (wr_en),
-      .wr_addr (wr_idx),
-      .wr_data (wr_data),
-      .wr_strb (wr_strb)
   );
 
 endmodule

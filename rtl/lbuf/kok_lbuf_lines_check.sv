@@ -9,6 +9,8 @@ module kok_lbuf_lines_check
     input logic [BUFFER_LINES-1:0] valid,
     input logic [ LINE_ADDR_W-1:0] tag        [BUFFER_LINES],
     input logic [             1:0] pin        [BUFFER_LINES],
+    input logic                    fetch_valid,
+    input logic [       IDX_W-1:0] fetch_idx,
     input logic                    read_done,
     input logic [       IDX_W-1:0] read_idx,
     input logic                    update_done,
@@ -34,6 +36,9 @@ module kok_lbuf_lines_check
   a_read_pinned :
   assert property (@(posedge clk) disable iff (rst) read_done |-> pin[read_idx] != '0);
 
+  a_fetch_pinned :
+  assert property (@(posedge clk) disable iff (rst) fetch_valid |-> pin[fetch_idx] != '0);
+
   a_update_pinned :
   assert property (@(posedge clk) disable iff (rst) update_done |-> pin[update_idx] != '0);
 
@@ -52,6 +57,8 @@ bind kok_lbuf_lines kok_lbuf_lines_check u_lines_check (
     .valid      (valid),
     .tag        (tag),
     .pin        (pin),
+    .fetch_valid(fetch_valid),
+    .fetch_idx  (fetch_idx),
     .read_done  (read_done),
     .read_idx   (read_idx),
     .update_done(update_done),
