@@ -387,7 +387,7 @@ The port follows AMBA AXI4 with the signals listed below and no others. ``axi_aw
 
 A write may carry strobes that are all zero on some beats. R beats of different IDs may come in any order and, on the small build, interleave. B responses come in order because every write uses ID 0. ``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error.
 
-The unit never has a read and a write of the same line outstanding together: a read of a line waits while a write to it awaits B, and a write waits while a read of it is outstanding.
+The unit never has a read and a write of the same line outstanding together: a read of a line waits while a write to it awaits B, and a write waits while a read of it is accepted or outstanding. A read that waits, for a write of its line or for a free read ID, does not hold back hits or reads of other lines.
 
 Status
 ~~~~~~
@@ -442,16 +442,16 @@ Counters
      - Trap responses
    * - 4
      - ``CNT_LOOKUPS``
-     - Line buffer lookups
+     - Line buffer lookups by indexed loads and by store writes. A load that waits is counted once.
    * - 5
      - ``CNT_HITS``
-     - Lookups that hit a line
+     - Lookups that hit a line, by a load or by a store
    * - 6
      - ``CNT_MISSES``
-     - Lookups that took a new read ID
+     - Indexed-load lookups that took a new read ID
    * - 7
      - ``CNT_JOINS``
-     - Lookups that joined an outstanding read
+     - Indexed-load lookups that joined an outstanding read
    * - 8
      - ``CNT_ALLOCATIONS``
      - Fills that allocated a line
@@ -460,10 +460,10 @@ Counters
      - Valid lines replaced
    * - 10
      - ``CNT_NO_ALLOCATE``
-     - Indexed fills delivered without allocating because the line was predicted nontemporal
+     - Indexed fills delivered without allocating, other than those of ``CNT_ALL_PINNED``: the line was predicted nontemporal, the fill had an error, the line was invalidated while the read was outstanding, or the line was already held
    * - 11
      - ``CNT_ALL_PINNED``
-     - Fills delivered without allocating because every line was pinned
+     - Fills delivered without allocating because no line could be replaced
    * - 12
      - ``CNT_AXI_READS``
      - AR transfers
@@ -482,6 +482,8 @@ The C header ``sw/kok_vpu.h`` gives these indices, the response kinds and the ca
 Trace
 ~~~~~
 
+The trace port reports every allocation, hit and eviction of the line buffer, one cycle after it happens, on four slots. Each slot carries at most one event per cycle, and the fields of slot *s* are bits ``s*W`` to ``s*W+W-1`` of each signal, where *W* is the field width.
+
 .. list-table::
    :header-rows: 1
 
@@ -489,22 +491,42 @@ Trace
      - Width
      - Meaning
    * - ``trace_valid``
-     - 1
-     - One line buffer event in this cycle
+     - 4
+     - Bit *s*: slot *s* holds an event in this cycle
    * - ``trace_kind``
-     - 2
+     - 2 per slot
      - 0 allocation, 1 hit, 2 eviction
    * - ``trace_line``
-     - 50
+     - 50 per slot
      - Physical line address, PA[55:6]
    * - ``trace_touch``
-     - 16
+     - 16 per slot
      - Touch bitmap after the event, one bit per 32-bit word
    * - ``trace_temporal``
-     - 1
+     - 1 per slot
      - Temporal bit after the event
 
-A tour of a line runs from its allocation to its eviction. Its eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS. The trace is for observation only and never stalls the unit.
+.. list-table:: Slots
+   :header-rows: 1
+
+   * - Slot
+     - Events
+   * - 0
+     - Evictions, by a fill or by an invalidation
+   * - 1
+     - Allocations
+   * - 2
+     - Hits by indexed loads
+   * - 3
+     - Hits by stores
+
+The events of one cycle always concern distinct lines, so a testbench may take the slots in any order. Per line, events come in the order they happen. No event is dropped, and the trace never stalls the unit.
+
+A tour of a line runs from its allocation to its eviction. An indexed load or a store that hits a held line sets the touch bits of the words it reads or writes (a word is written when any of its byte strobes is set), and sets the temporal bit when one of those bits was already set. An allocation carries the touch bits and temporal bit gathered by the requests that joined its read. The eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS.
+
+A held line that sees 2 x ``BUFFER_LINES`` allocations of other lines (64 on the large build, 16 on the small one) without being hit itself loses its temporal bit, with no trace event. Its next hit or eviction event shows the bit clear. A hit or its own allocation starts the count again.
+
+The trace counts agree with the counters: allocation events equal ``CNT_ALLOCATIONS``, eviction events ``CNT_EVICTIONS``, and hit events ``CNT_HITS``, over any interval that starts and ends with the unit idle.
 
 Execution
 ---------

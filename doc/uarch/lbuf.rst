@@ -3,7 +3,7 @@ Line buffer and AXI interface
 
 The line buffer (``kok_lbuf``) sits between the load-store unit and the AXI4 master port. It holds ``BUFFER_LINES`` fully associative 64-byte lines for indexed loads, tracks one miss status register (MSHR) per AXI read ID, and writes every store through to memory. Unit-stride and strided loads pass by the lines and only use an MSHR for the duration of their read.
 
-The reuse tracking follows the effective-address scheme of *Utilizing Reuse Information in Data Cache Management* (Rivers, Tam, Tyson, Davidson and Farrens, section 4.5.1). Every line has a 16-bit touch bitmap, one bit per 32-bit word, and a temporal bit. A hit sets the bits of the words it reads and sets the temporal bit when one of them was already set. When a fill evicts a line, the line address and its temporal bit go into a 32-entry detection table.
+The reuse tracking follows the effective-address scheme of *Utilizing Reuse Information in Data Cache Management* (Rivers, Tam, Tyson, Davidson and Farrens, section 4.5.1). Every line has a 16-bit touch bitmap, one bit per 32-bit word, and a temporal bit. A hit by a load or a store sets the bits of the words it reads or writes, and sets the temporal bit when one of them was already set. When a fill evicts a line, the line address and its temporal bit go into a 32-entry detection table.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -26,6 +26,12 @@ The reuse tracking follows the effective-address scheme of *Utilizing Reuse Info
    * - Beats per line (ARLEN and AWLEN plus one)
      - 1
      - 4
+   * - Wait buffer entries (``WAIT_ENTRIES``)
+     - 4
+     - 4
+   * - Allocations before an unhit line loses its temporal bit (``AGE_FILLS``)
+     - 64
+     - 16
 
 Submodules
 ----------
@@ -37,10 +43,14 @@ Submodules
      - Contents
    * - ``kok_lbuf``
      - Request stages, fill delivery, invalidation, response port, trace and events
+   * - ``kok_lbuf_wait``
+     - Wait buffer for load requests that step aside from the lookup stage
    * - ``kok_lbuf_lines``
-     - Tags, valid and doomed bits, pin counts, touch bitmaps, temporal bits, victim preselection, line data RAM
+     - Tags, valid and doomed bits, pin counts, touch bitmaps, temporal bits, aging counters, victim preselection
+   * - ``kok_lbuf_data``
+     - Line data RAM, hit reads, and the read-modify-write stages of store updates
    * - ``kok_lbuf_lru``
-     - Age matrix and least recently used picks, used by the lines and the detection table
+     - Age matrix and least recently used picks, used by the lines, the detection table and the wait buffer
    * - ``kok_lbuf_detect``
      - Detection table
    * - ``kok_lbuf_mshr``
@@ -51,7 +61,7 @@ Submodules
 Load pipeline
 -------------
 
-A load line request is accepted into a skid register or straight into the lookup stage, so ``ld_ready`` depends only on the skid register. The lookup stage compares the request in one cycle against the outstanding writes, the lines, the open MSHRs and the detection table, and then takes exactly one action.
+A load line request is accepted into a skid register or straight into the lookup stage, so ``ld_ready`` depends only on the skid register. The lookup stage compares the request in one cycle against the outstanding writes, the lines, the open MSHRs and the detection table. It then finishes the request with one action, or moves it into the wait buffer.
 
 .. list-table::
    :header-rows: 1
@@ -59,13 +69,27 @@ A load line request is accepted into a skid register or straight into the lookup
    * - Stage
      - Work
    * - Lookup
-     - Waits while a write of the line awaits B. An indexed hit pins the line, updates its touch bitmap, temporal bit and recency. An indexed request that misses joins an open MSHR of the same line. Anything else takes a free MSHR and queues its AR.
+     - An indexed hit pins the line and updates its touch bitmap, temporal bit, age and recency. An indexed request that misses joins an open MSHR of the same line. Anything else takes a free MSHR and queues its AR. A request that must wait steps aside instead (see below).
    * - Read
      - A hit reads the line RAM and unpins the line.
    * - Response
      - The hit data goes out on ``rsp``.
 
-A hit is answered two cycles after its lookup. Hits own the response port. When a fill could not send because of a hit, the lookup stage holds for one cycle, so a run of hits never starves the fills.
+A hit is answered two cycles after its lookup. Hits own the response port. When a fill could not send because of a hit, the lookup stage holds for one cycle, so a run of hits never starves the fills. The lookup stage also holds for one cycle after a store hit lost the line RAM read port to a load hit (see Store path).
+
+Wait buffer
+-----------
+
+A request waits when a write of its line awaits B, or when it needs a new MSHR and no MSHR or AR queue slot is free. Such a request does not stall the lookup stage. It moves into the wait buffer (``WAIT_ENTRIES`` = 4 on both builds), and the next request enters the lookup stage in the same cycle. Hits, joins and misses to other lines therefore go on at full rate behind it.
+
+Each entry holds the request and the reason it waits.
+
+- An entry that waits for a write is woken when the last write of its line receives its B. The outstanding-write table keeps a bit on the youngest write of each line, so the wake is exact. No new write of the line can enter the table meanwhile, because a store waits for every accepted read of its line, including the wait buffer.
+- An entry that waits for an MSHR is ready whenever an MSHR and an AR slot are free.
+
+A ready entry goes back into the lookup stage ahead of new requests, oldest first (an age matrix over the entries), and is looked up again in full. If it must wait again, it returns to its own slot, so a replay never needs a free entry. While any entry waits for an MSHR, a new request that needs one also steps aside, so that freed MSHRs go to the oldest waiting request. When the wait buffer is full, a request that must wait holds the lookup stage as before. That cannot deadlock, because writes and fills complete without the lookup stage.
+
+Requests never wait for a victim line, since the line is chosen when the fill returns.
 
 MSHRs and fills
 ---------------
@@ -74,12 +98,28 @@ The MSHR index is the AXI read ID, so at most one read per ID is outstanding by 
 
 R beats are registered and then written into per-beat fill RAMs at the MSHR index, so beats of different IDs can interleave. The last beat puts the ID into a completion queue with one entry per ID, which never fills, so ``rready`` is never low outside reset. The delivery engine pops one completed MSHR at a time. It closes the MSHR to joins, reads its fill data, and then walks the list, sending one response per cycle. A popped MSHR that may allocate installs its line in the first cycle that has a usable victim and a free line RAM write port. Responses do not wait for the install. The MSHR is freed once its last response and its install are done, and the next one is popped in the same cycle, so single-request fills stream at one per cycle.
 
-Before installing, the fill checks that the line is not already held (another MSHR of the same line can install first once this one stopped taking joins) and that no invalidation of the line arrives in the same cycle. Either case drops the allocation.
+Before installing, the fill checks that the line is not already held (another MSHR of the same line can install first once this one stopped taking joins) and that no invalidation of the line arrives in the same cycle. Either case drops the allocation. A fill that finds no candidate line at all, because every line is pinned or waits to be dropped, is delivered without allocating, and its install is done in that same cycle.
 
 Store path
 ----------
 
-A store line goes through a skid register into the store stage. It waits while any read of its line is accepted or outstanding (the load skid register, the lookup stage, or any valid MSHR), or while the outstanding-write table or the AW and W queues are full. When it proceeds, it enters the outstanding-write table and the AW and W queues, and a line that holds it is pinned and updated with the store bytes in the following cycle through the byte enables of the line RAM. Stores never allocate lines and do not change touch bitmaps or recency.
+A store line goes through a skid register into the store stage. It waits while any read of its line is accepted or outstanding (the load skid register, the lookup stage, the wait buffer, or any valid MSHR), or while the outstanding-write table or the AW and W queues are full. When it proceeds, it enters the outstanding-write table and the AW and W queues. If the store hits a held line, that is also an access in the effective-address scheme: it sets the touch bits of the words it writes (a word counts when any of its byte enables is set), sets the temporal bit when one of them was already touched, clears the line's age, updates recency, and is traced and counted as a hit.
+
+The line is then updated in place through two stages, because the line RAM has no byte enables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Store
+     - Lookup, touch and recency update, and the pin. A store hit may go only when no load hit is taken in the same cycle, because both need the RAM read port in the next cycle.
+   * - Fetch
+     - The store reads its line from the RAM.
+   * - Merge
+     - The store bytes are merged over the line and the whole line is written back, and the pin is released.
+
+A store that fetches its line in the cycle the previous store writes the same line reads the old word, so its merge takes the line from the previous store's merge register instead. The merge write has the RAM write port ahead of a fill install. A fill that loses the port holds the store stage for a cycle.
 
 Every write uses AWID 0, so B responses arrive in order. An entry leaves the outstanding-write table one cycle after its B, in the same cycle as ``ack_valid``. A write error therefore still holds back reads of the line until the line has been invalidated.
 
@@ -92,28 +132,61 @@ Ordering
    * - Requests that meet on one line
      - Outcome
    * - Load, while a write of the line awaits B
-     - The load waits in the lookup stage until the cycle after ``ack_valid``
-   * - Store, while a load of the line is accepted or its MSHR is valid
-     - The store waits until the MSHR is freed, which is after its fill was delivered and installed
+     - The load steps aside into the wait buffer and is looked up again in the cycle after the last such write's ``ack_valid`` at the earliest
+   * - Store, while a load of the line is accepted, waits or has a valid MSHR
+     - The store waits until the MSHR is freed, which is after its fill was delivered and installed, and until no waiting load of the line remains
    * - Indexed load, while an open MSHR of the line exists
      - The load joins the MSHR and gets the same data
    * - Indexed load, while the MSHR of the line is being delivered or was invalidated
      - The load takes a new MSHR. Its fill does not allocate if the line is already held.
-   * - Store hit and fill install in the same cycle
-     - The store update has the write port. The fill waits, and the store stage holds for one cycle after that, so the fill gets the port.
+   * - Two loads of one line, one of them waiting
+     - Free order. Both wait for the same condition, and either may be replayed first.
+   * - Store merge and fill install in the same cycle
+     - The merge has the write port. The fill waits, and the store stage holds for one cycle after that.
+   * - Load hit and store hit in the same cycle
+     - The load hit goes. The store waits a cycle, and the lookup stage then holds for a cycle.
    * - Hit and fill victim on the same line index in one cycle
      - The fill takes its second choice, or waits a cycle if that is also busy
 
 A read and a write of the same line are therefore never outstanding on AXI together, and a request that joins an MSHR always gets data newer than every store acknowledged before it was accepted.
 
-Victim choice
--------------
+Victim choice and aging
+-----------------------
 
-Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. A second choice is picked the same way with the previous first choice masked out. In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, and the line installed in the previous cycle. The fill takes the first choice that matches none of them, or waits a cycle.
+Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. A second choice is picked the same way with the previous first choice masked out. In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
 
-Pins last one cycle (the read stage of a hit and the update stage of a store), so at most two lines are pinned at once and a fill never finds every line pinned on either build. A fill can find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle. It then waits, and the ``all_pinned`` event counts those cycles. No such cycle occurred in the unit tests. The waiting requests have their data by then, because responses never wait for the install.
+Pins last from the lookup to the read stage of a hit and from the store stage to the merge stage of a store, so at most three lines are pinned at once. A fill can therefore find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle, and then it is delivered without allocating (the ``all_pinned`` event). That window is two cycles long, and no fill reaches it in the unit tests, because an invalidation of every line also stops every outstanding MSHR from allocating.
 
-Recency is an age matrix updated by hits and installs. The detection table has its own age matrix, updated only when an eviction is recorded. Recording takes place one cycle after the eviction. A line already in the table is updated in place, otherwise an invalid entry or the least recently used one is replaced. A table entry with the temporal bit clear makes a later indexed miss of that line non-allocating. A line that is not in the table allocates.
+Temporal lines are aged so that an old hot table cannot hold the buffer against a new one. Every line has a counter of the allocations since its last hit. It is cleared when the line is allocated and when a load or store hits it, and it counts up at every allocation of another line. When it reaches ``AGE_FILLS`` = 2 × ``BUFFER_LINES`` (64 on the large build, 16 on the small one), the line's temporal bit is cleared. The limit is twice the buffer size, so a hot table that fills up to the whole buffer and is hit once per round of fills keeps its lines.
+
+Recency is an age matrix updated by load hits, store hits and installs, in that order within a cycle. The detection table has its own age matrix, updated only when an eviction is recorded. Recording takes place one cycle after the eviction. A line already in the table is updated in place, otherwise an invalid entry or the least recently used one is replaced. A table entry with the temporal bit clear makes a later indexed miss of that line non-allocating. A line that is not in the table allocates.
+
+RAMs
+----
+
+Arrays over 4,096 bits sit in the RAM wrapper ``kok_ram_1r1w``, which behaves as the ASAP7 register-file macro (fakeregfile): one read and one write port, a registered read, and whole-word writes with no byte mask. Smaller arrays stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Large
+     - Small
+     - Kept in
+   * - Line data
+     - 32 x 512 bits
+     - 8 x 512 bits
+     - ``kok_ram_1r1w``. Hits and store fetches share the read port, and store merges and fill installs share the write port. Store bytes are merged by read-modify-write, so no byte mask is needed. A one-port macro would make every store merge stall a hit read, and a copy per read port would double the largest array, so the 1R1W macro is used.
+   * - Fill data, one array per beat
+     - 1 x (48 x 512 bits)
+     - 4 x (16 x 128 bits)
+     - ``kok_ram_1r1w``, written by R beats and read when the fill is popped
+   * - Tags, touch bitmaps, pins, ages, MSHR fields, detection table, outstanding writes, wait buffer
+     - under 4,096 bits each
+     - under 4,096 bits each
+     - flops, because they are searched or updated every cycle
+
+The line data of the small build is exactly 4,096 bits, which the flow keeps in flops. It still goes through the same wrapper, so both builds have the same read-modify-write path and the same timing.
 
 Invalidation
 ------------
@@ -143,7 +216,25 @@ Every control register is cleared by the synchronous reset. ``ld_ready``, ``st_r
 Trace and events
 ----------------
 
-The trace port carries one event per cycle. Evictions (by a fill or by a drop) always win, because the eviction event carries the final touch bitmap and temporal bit from which the tour is classified. An allocation that meets an eviction waits in a one-entry slot and goes out in the next free cycle, ahead of hits. A newer allocation replaces a waiting one, and a hit that finds the port busy is not traced. Fills and drops never evict in the same cycle, so no eviction is lost. The events below are exact and feed the counters.
+The trace port has four slots, one per event source, so every allocation, hit and eviction is traced in the cycle after it happens. Nothing is queued or dropped, and the trace never stalls the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Event
+   * - 0
+     - Eviction of a valid line by a fill, or its drop after an invalidation (fills and drops never happen in the same cycle)
+   * - 1
+     - Allocation by a fill
+   * - 2
+     - Hit by a load in the lookup stage
+   * - 3
+     - Hit by a store in the store stage
+
+A line has at most one event per cycle. A fill never evicts a line hit in the same cycle, a line being allocated is not held, a doomed line is never hit, and a store never hits a line that the lookup stage holds. The order of the slots within a cycle is therefore free.
+
+The events below are exact and feed the counters.
 
 .. list-table::
    :header-rows: 1
@@ -151,21 +242,25 @@ The trace port carries one event per cycle. Evictions (by a fill or by a drop) a
    * - Event
      - Pulses for
    * - ``lookup``
-     - An indexed request leaving the lookup stage
+     - An indexed load leaving the lookup stage (a request that steps aside is counted once, when it leaves)
    * - ``hit``
-     - An indexed hit
+     - An indexed load hit
+   * - ``store_lookup``
+     - A store leaving the store stage
+   * - ``store_hit``
+     - A store that hits a line
    * - ``miss``
-     - An indexed request that takes a new MSHR
+     - An indexed load that takes a new MSHR
    * - ``mshr_join``
-     - An indexed request that joins an MSHR
+     - An indexed load that joins an MSHR
    * - ``allocate``
      - A fill that installs a line
    * - ``evict``
      - A valid line replaced by a fill, or dropped after invalidation
    * - ``no_allocate``
-     - An indexed MSHR freed without installing (nontemporal, error, invalidated, or line already held)
+     - An indexed MSHR freed without installing for any reason but the next (nontemporal, error, invalidated, or line already held)
    * - ``all_pinned``
-     - A cycle in which a fill found no victim candidate
+     - A fill delivered without allocating because no candidate line existed
    * - ``axi_read``, ``axi_write``
      - An AR or AW handshake
    * - ``bus_error``
@@ -174,9 +269,15 @@ The trace port carries one event per cycle. Evictions (by a fill or by a drop) a
 Verification
 ------------
 
-The bound checkers (``kok_lbuf_check``, ``kok_lbuf_lines_check``, ``kok_lbuf_mshr_check``) assert quiet ports during reset, AR, AW and W stability, one outstanding read per ID, R only for outstanding IDs, BID 0, no AR to a line with a write awaiting B and no AW to a line with a read outstanding, acknowledgements only for accepted stores, no install from an errored fill, no line held twice, pins held by every read and update, no pinned victim, and a completion queue that never overflows.
+The bound checkers (``kok_lbuf_check``, ``kok_lbuf_lines_check``, ``kok_lbuf_mshr_check``, ``kok_lbuf_wait_check``, ``kok_lbuf_data_check``) assert quiet ports during reset, AR, AW and W stability, one outstanding read per ID, R only for outstanding IDs, BID 0, no AR to a line with a write awaiting B and no AW to a line with a read outstanding, acknowledgements only for accepted stores, no install from an errored fill, no line held twice, pins held by every read, fetch and merge, no pinned victim, and a completion queue that never overflows. The following were added with the wait buffer, the trace slots and the line RAM.
 
-The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit does and has its own AXI memory with set latency, random backpressure on every channel, out-of-order R across IDs, beat interleaving on the small build, and injected SLVERR on R and B. Expected load data is taken from the memory model when the request is generated, and every word a request touches is compared. Error responses are accepted only for a line whose fill had an error. B errors must match in order, and every injected error must appear once on ``bus_error_valid``. The tests run on fixed seeds.
+- Every accepted load is in the skid register, the lookup stage or the wait buffer until the lookup stage finishes it (``a_loads_conserved``), so none is lost or doubled by stepping aside.
+- A new request parks only into a free slot, a replay returns only to its own slot, at most one replay is in flight, and a request woken by the last write of its line never finds another write of it when replayed (``a_wake_exact``).
+- The number of valid lines always equals the traced allocations less the traced evictions (``a_trace_balanced``), and the slots of one cycle name distinct lines.
+- The line RAM never gets two reads or two writes in one cycle.
+- A fill without a candidate line finishes its install in that cycle.
+
+The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit does and has its own AXI memory with set latency, random backpressure on every channel, out-of-order R across IDs, beat interleaving on the small build, and injected SLVERR on R and B. Expected load data is taken from the memory model when the request is generated, and every word a request touches is compared. Error responses are accepted only for a line whose fill had an error. B errors must match in order, and every injected error must appear once on ``bus_error_valid``. The testbench follows every tour on the trace port, fails on an event outside a tour, on a second allocation of a held line and on touch bits lost within a tour, and at the end of every test compares the traced allocations, hits and evictions with the event counts. The tests run on fixed seeds.
 
 .. list-table::
    :header-rows: 1
@@ -209,33 +310,42 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
      - All of the above mixed, with 60% ready and valid on AXI
    * - ``slow_memory``
      - The mix again with 20 to 200 cycles of latency and 30% ready and valid on AXI
+   * - ``wait_aside``
+     - A load of line A waits for a 40-cycle write of A while a stream of 28 requests (three hits to every bypass load, one per cycle) goes to other lines. The stream is run once without the waiting load and once with it, with R in order, and every stream request must be accepted and answered in the same cycle both times.
+   * - ``trace_stress``
+     - Loads, stores and invalidations on twice the buffer size at 1 to 8 cycles of latency, so that hits, store hits, fills and drops meet in one cycle. All lines are then invalidated, and every tour must have closed in one of NTNS, NTS, TNS and TS.
+   * - ``histogram``
+     - Gather, add and scatter of every word of a table of half the buffer once, in random order. Each table line must end its tour as TS, and every store must count as a hit.
+   * - ``hot_table_aged``
+     - The ``hot_table`` measurement, started from a buffer full of temporal lines of an older table
+   * - ``aging``
+     - One request at a time behind a buffer full of old temporal lines, alternating between a new hot table of half the buffer (always the same word) and sparse lines. At least 90% of the hot requests in the second half must hit, which needs the old lines to age.
 
 Results
 -------
 
-Both builds pass all 13 tests of ``make unit-lbuf`` with seeds 1, 2, 3 and 11, with every bound assertion enabled. The hot-table test measures the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
+Both builds pass all 18 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Hot-table hit rate, seed 1
-     - Seeds 2, 3 and 11
+     - ``hot_table``, seed 1
+     - ``hot_table_aged``, seed 1
    * - Large
+     - 99.2%
      - 98.5%
-     - 99.3%, 98.8%, 99.7%
    * - Small
-     - 99.7%
-     - 100%, 100%, 100%
+     - 100%
+     - 100%
 
-The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it.
+The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``hot_table_aged`` figure also holds without aging, because at 40-cycle latency the hot lines are joined in their MSHRs and arrive temporal. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half.
 
 Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-
-- The load stages are in order. A load that waits for a write of its line holds back every later load, including bypass loads.
-- Stores do not mark words as touched, so a scatter into a line does not make it temporal.
-- An allocation event is dropped from the trace when a newer one replaces it in the waiting slot, and hit events are dropped when the port is busy. The ``allocate`` and ``hit`` events are exact.
+- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, so only the read ID stays busy.
+- The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
+- A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.
