@@ -249,7 +249,6 @@ module kok_lbuf
   assign join_valid = look_go && look_join;
   assign alloc_valid = look_go && look_new;
 
-
   // HIT READ AND RESPONSE STAGES
   logic                  read_valid;
   logic [     IDX_W-1:0] read_idx;

@@ -1139,6 +1139,7 @@ module kok_lbuf_tb;
     start_test();
     begin
       int unsigned collisions;
+      int unsigned triples;
       indexed_pct = 100;
       load_pct = 60;
       store_pct = 36;
@@ -1152,6 +1153,7 @@ module kok_lbuf_tb;
       u_mem.ready_pct = 100;
       u_mem.valid_pct = 100;
       collisions = 0;
+      triples = 0;
       fork
         begin
           run_ops(8000);
@@ -1159,13 +1161,16 @@ module kok_lbuf_tb;
         end
         while (generate_on || ops_left > 0 || inval_pending) begin
           @(posedge clk);
-          if ($countones(trace_valid) >= 3) collisions++;
+          if ($countones(trace_valid) >= 2) collisions++;
+          if ($countones(trace_valid) >= 3) triples++;
         end
       join
-      $display("  cycles with three or more events %0d, tours NTNS %0d NTS %0d TNS %0d TS %0d",
-               collisions, tour_class[0], tour_class[1], tour_class[2], tour_class[3]);
+      $display("  cycles with two or more events %0d, three or more %0d", collisions, triples);
+      $display("  tours NTNS %0d NTS %0d TNS %0d TS %0d", tour_class[0], tour_class[1],
+               tour_class[2], tour_class[3]);
       finish_test("trace_stress", errors_before,
-                  collisions > 0 && tours.size() == 0
+                  collisions > 50 && triples > 0 && tours.size() == 0
+                  && event_count[EV_STORE_LOOKUP] == stores_done
                   && tour_class.sum() == trace_count[TRACE_ALLOCATE]
                   && event_count[EV_STORE_HIT] > 0,
                   $sformatf(
