@@ -336,7 +336,7 @@ package kok_pkg;
   typedef struct packed {
     logic lookup;
     logic hit;
-    logic store_lookup;
+    logic store;  // a store looked up the lines
     logic store_hit;
     logic miss;
     logic mshr_join;

@@ -20,7 +20,7 @@ module kok_counters
     increments[CNT_INSTRUCTIONS] = rob_events.instructions;
     increments[CNT_UOPS]         = rob_events.uops;
     increments[CNT_TRAPS]        = {1'b0, rob_events.trap};
-    increments[CNT_LOOKUPS]      = {1'b0, lbuf_events.lookup} + {1'b0, lbuf_events.store_lookup};
+    increments[CNT_LOOKUPS]      = {1'b0, lbuf_events.lookup} + {1'b0, lbuf_events.store};
     increments[CNT_HITS]         = {1'b0, lbuf_events.hit} + {1'b0, lbuf_events.store_hit};
     increments[CNT_MISSES]       = {1'b0, lbuf_events.miss};
     increments[CNT_JOINS]        = {1'b0, lbuf_events.mshr_join};
