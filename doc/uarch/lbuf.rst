@@ -245,7 +245,7 @@ The events below are exact and feed the counters.
      - An indexed load leaving the lookup stage (a request that steps aside is counted once, when it leaves)
    * - ``hit``
      - An indexed load hit
-   * - ``store_lookup``
+   * - ``store``
      - A store leaving the store stage
    * - ``store_hit``
      - A store that hits a line

@@ -402,6 +402,12 @@ module kok_lbuf
   // is not started in a cycle that reports a write error.
   assign done_pop = done_valid && (!deliver_valid || deliver_finish) && !ack_error;
 
+  // indexed fill freed without installing, other than for want of a victim
+  logic no_allocate_now;
+
+  assign no_allocate_now = deliver_finish && deliver_indexed && !deliver_installed && !fill_take
+      && !deliver_pinned && !fill_pinned;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       deliver_valid   <= 1'b0;
@@ -697,20 +703,19 @@ module kok_lbuf
     if (rst) begin
       events <= '0;
     end else begin
-      events.lookup <= look_go && look.indexed;
-      events.hit <= load_take;
-      events.store_lookup <= store_go;
-      events.store_hit <= store_take;
-      events.miss <= alloc_valid && look.indexed;
-      events.mshr_join <= join_valid;
-      events.allocate <= fill_take;
-      events.evict <= evict_valid || drop_valid;
-      events.no_allocate <= deliver_finish && deliver_indexed && !deliver_installed && !fill_take
-          && !deliver_pinned && !fill_pinned;
-      events.all_pinned <= fill_pinned;
-      events.axi_read <= axi_arvalid && axi_arready;
-      events.axi_write <= axi_awvalid && axi_awready;
-      events.bus_error <= ack_error || read_error_report;
+      events.lookup      <= look_go && look.indexed;
+      events.hit         <= load_take;
+      events.store       <= store_go;
+      events.store_hit   <= store_take;
+      events.miss        <= alloc_valid && look.indexed;
+      events.mshr_join   <= join_valid;
+      events.allocate    <= fill_take;
+      events.evict       <= evict_valid || drop_valid;
+      events.no_allocate <= no_allocate_now;
+      events.all_pinned  <= fill_pinned;
+      events.axi_read    <= axi_arvalid && axi_arready;
+      events.axi_write   <= axi_awvalid && axi_awready;
+      events.bus_error   <= ack_error || read_error_report;
     end
   end
 
