@@ -246,6 +246,7 @@ module kok_lbuf_tb;
   int unsigned victim_retry;  // cycles a fill found no usable victim
   int unsigned parked_write;  // loads that stepped aside for a write
   int unsigned parked_mshr;  // loads that stepped aside for an MSHR
+  int unsigned store_forwards;  // store merges onto the previous store's line
 
   // cycle records of directed streams, by request sequence number
   logic record_stream;
@@ -553,6 +554,10 @@ module kok_lbuf_tb;
           end
         end
       end
+      if (u_dut.merge_valid && u_dut.u_data.written_valid
+          && u_dut.u_data.written_idx == u_dut.merge_idx) begin
+        store_forwards++;
+      end
       if (u_dut.look_park && u_dut.look_wait_write) parked_write++;
       if (u_dut.look_park && !u_dut.look_wait_write) parked_mshr++;
       if (u_dut.fill_take && !u_dut.u_lines.first_ok) second_choice++;
@@ -810,6 +815,7 @@ module kok_lbuf_tb;
     victim_retry = 0;
     parked_write = 0;
     parked_mshr = 0;
+    store_forwards = 0;
     event_count = '{default: 0};
     set_defaults();
     reset_dut(3);
@@ -885,7 +891,8 @@ module kok_lbuf_tb;
     u_mem.latency_min = 1;
     u_mem.latency_max = 30;
     run_ops(4000);
-    finish_test("races", errors_before, 1'b1, "");
+    finish_test("races", errors_before, store_forwards > 0,
+                "no store merged onto the line of the store before it");
 
     // sparse lines touched once beside a hot table, with eviction pressure
     errors_before = errors;
