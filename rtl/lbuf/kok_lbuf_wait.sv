@@ -124,6 +124,7 @@ module kok_lbuf_wait
     if (rst) begin
       valid     <= '0;
       in_flight <= '0;
+      write     <= '0;
       woken     <= '0;
     end else begin
       woken <= woken | wake_match;
@@ -135,6 +136,7 @@ module kok_lbuf_wait
       if (park_valid) begin
         valid[park_target]     <= 1'b1;
         in_flight[park_target] <= 1'b0;
+        write[park_target]     <= park_write;
         woken[park_target]     <= park_woken;
       end
     end
@@ -142,7 +144,6 @@ module kok_lbuf_wait
 
   always_ff @(posedge clk) begin
     if (park_valid) begin
-      write[park_target]   <= park_write;
       line[park_target]    <= park_line;
       request[park_target] <= park_request;
     end
