@@ -679,6 +679,7 @@ module kok_lbuf_tb;
     u_mem.ready_pct = 100;
     u_mem.valid_pct = 100;
     run_ops(sparse_lines * 2 * 4);
+    $display("  fills that waited a cycle for a victim: %0d", victim_retry);
     $display("  hot table hits from the second pass: %0d of %0d (%0d.%01d%%)", hot_hits,
              hot_lookups, hot_hits * 100 / hot_lookups, (hot_hits * 1000 / hot_lookups) % 10);
     finish_test(name, errors_before, hot_hits * 10 >= hot_lookups * 9 && hot_lookups > 0,
