@@ -345,7 +345,7 @@ Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, so only the read ID stays busy.
+- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. This mostly follows a fill that took its second choice, and it happened to 108 and 112 of about 4,200 fills in the large build's two hot-table tests (seed 1).
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
 - A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.
