@@ -4,7 +4,7 @@ module kok_lbuf
 (
     input logic clk,
     input logic rst,
-    input logic init_done,  // register file zeroed, ports may accept
+    input logic init_done, // register file zeroed, ports may accept
 
     kok_lbuf_if.lbuf lbuf,
 
@@ -63,20 +63,26 @@ module kok_lbuf
     output logic            bus_error_write,
 
     // TRACE
-    output logic                   trace_valid,
-    output logic [            1:0] trace_kind,
-    output logic [LINE_ADDR_W-1:0] trace_line,
-    output logic [ LINE_WORDS-1:0] trace_touch,
-    output logic                   trace_temporal,
+    output logic [            TRACE_SLOTS-1:0] trace_valid,
+    output logic [          2*TRACE_SLOTS-1:0] trace_kind,
+    output logic [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line,
+    output logic [ TRACE_SLOTS*LINE_WORDS-1:0] trace_touch,
+    output logic [            TRACE_SLOTS-1:0] trace_temporal,
 
     output lbuf_events_t events
 );
 
   localparam int unsigned IDX_W = $clog2(BUFFER_LINES);
+  localparam int unsigned WAIT_ENTRIES = 4;
+  localparam int unsigned WAIT_W = $clog2(WAIT_ENTRIES);
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_NORMAL = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [7:0] BURST_LEN = 8'(AXI_BEATS_PER_LINE - 1);
   localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_STRB_W));
+  localparam int unsigned TRACE_SLOT_EVICT = 0;
+  localparam int unsigned TRACE_SLOT_ALLOCATE = 1;
+  localparam int unsigned TRACE_SLOT_LOAD_HIT = 2;
+  localparam int unsigned TRACE_SLOT_STORE_HIT = 3;
 
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
@@ -105,6 +111,8 @@ module kok_lbuf
   logic                    line_temporal_new;
   logic                    line_store_hit;
   logic  [      IDX_W-1:0] line_store_idx;
+  logic  [ LINE_WORDS-1:0] store_touch_new;
+  logic                    store_temporal_new;
   logic                    fill_present;
   logic                    victim_ok;
   logic                    victim_none;
@@ -118,6 +126,10 @@ module kok_lbuf
   logic  [ LINE_WORDS-1:0] drop_touch;
   logic                    drop_temporal;
   logic  [  LINE_BITS-1:0] line_rd_data;
+  logic                    fetch_valid;
+  logic  [      IDX_W-1:0] fetch_idx;
+  logic                    merge_valid;
+  logic  [      IDX_W-1:0] merge_idx;
   logic                    nontemporal;
   logic                    join_hit;
   logic                    mshr_store_blocked;
@@ -143,17 +155,27 @@ module kok_lbuf
   logic                    ack_valid;
   logic                    ack_error;
   logic  [LINE_ADDR_W-1:0] ack_line;
+  logic                    ack_last;
   logic  [LINE_ADDR_W-1:0] aw_line;
 
   // LOAD REQUEST STAGES
-  // A skid register keeps ld_ready off the lookup logic.
+  // A skid register keeps ld_ready off the lookup logic. A woken request in
+  // the wait buffer goes ahead of new ones.
   logic                    skid_load_valid;
   load_t                   skid_load;
   logic                    look_valid;
   load_t                   look;
+  logic                    look_replay;
+  logic  [     WAIT_W-1:0] look_slot;
   logic                    ld_accept;
   load_t                   ld_in;
   logic                    look_go;
+  logic                    look_park;
+  logic                    look_advance;
+  logic                    replay_valid;
+  logic  [     WAIT_W-1:0] replay_slot;
+  load_t                   replay_request;
+  logic                    replay_take;
 
   assign lbuf.ld_ready = !rst && !skid_load_valid;
   assign ld_accept = lbuf.ld_valid && lbuf.ld_ready;
@@ -163,13 +185,21 @@ module kok_lbuf
           indexed: lbuf.ld_indexed,
           touch: lbuf.ld_touch
       };
+  assign look_advance = !look_valid || look_go || look_park;
+  assign replay_take = look_advance && replay_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       skid_load_valid <= 1'b0;
       look_valid      <= 1'b0;
-    end else if (!look_valid || look_go) begin
+      look_replay     <= 1'b0;
+    end else if (replay_take) begin
+      look_valid      <= 1'b1;
+      look_replay     <= 1'b1;
+      skid_load_valid <= skid_load_valid || ld_accept;
+    end else if (look_advance) begin
       look_valid      <= skid_load_valid || ld_accept;
+      look_replay     <= 1'b0;
       skid_load_valid <= 1'b0;
     end else if (ld_accept) begin
       skid_load_valid <= 1'b1;
@@ -177,24 +207,44 @@ module kok_lbuf
   end
 
   always_ff @(posedge clk) begin
-    if (!look_valid || look_go) look <= skid_load_valid ? skid_load : ld_in;
+    if (replay_take) begin
+      look      <= replay_request;
+      look_slot <= replay_slot;
+    end else if (look_advance) begin
+      look <= skid_load_valid ? skid_load : ld_in;
+    end
     if (ld_accept) skid_load <= ld_in;
   end
 
   // LOOKUP
+  // A request that must wait for a write of its line or for an MSHR steps
+  // aside into the wait buffer. New misses also step aside while older ones
+  // wait for an MSHR, unless the buffer is full.
   logic deliver_starved_q;
+  logic store_starved_q;
   logic look_hit;
   logic look_join;
   logic look_new;
+  logic look_hold;
+  logic look_wait_write;
+  logic look_wait_mshr;
   logic load_take;
   logic alloc_valid;
   logic join_valid;
+  logic wait_room;
+  logic wait_mshr;
+  logic wait_store_blocked;
 
   assign look_hit = look.indexed && line_load_hit;
   assign look_join = look.indexed && !line_load_hit && join_hit;
   assign look_new = !look_hit && !look_join;
-  assign look_go = look_valid && !write_load_blocked && !deliver_starved_q
-      && (!look_new || (mshr_free && mshr_request_ready));
+  assign look_hold = deliver_starved_q || store_starved_q;
+  assign look_wait_write = write_load_blocked;
+  assign look_wait_mshr = look_new
+      && (!(mshr_free && mshr_request_ready) || (wait_mshr && wait_room && !look_replay));
+  assign look_go = look_valid && !look_hold && !look_wait_write && !look_wait_mshr;
+  assign look_park = look_valid && !look_hold && (look_wait_write || look_wait_mshr)
+      && (wait_room || look_replay);
   assign load_take = look_go && look_hit;
   assign join_valid = look_go && look_join;
   assign alloc_valid = look_go && look_new;
@@ -258,30 +308,51 @@ module kok_lbuf
   end
 
   // A store waits for every read of its line that is accepted or outstanding.
-  assign store_blocked = mshr_store_blocked
+  assign store_blocked = mshr_store_blocked || wait_store_blocked
       || (skid_load_valid && skid_load.line == store.line)
       || (look_valid && look.line == store.line);
-  assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q;
+  // A store hit reads its line in the next cycle, which a load hit taken now
+  // also needs. The load wins, and the lookup stage then holds for a cycle,
+  // so a run of hits never starves the stores.
+  assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q
+      && !(line_store_hit && load_take);
   assign store_take = store_go && line_store_hit;
 
-  // in-place update of a held line
-  logic                  update_valid;
-  logic [     IDX_W-1:0] update_idx;
-  logic [ LINE_BITS-1:0] update_data;
-  logic [LINE_BYTES-1:0] update_strb;
+  // words written by the store, for its touch bits
+  logic [LINE_WORDS-1:0] store_touch;
 
-  always_ff @(posedge clk) begin
-    if (rst) update_valid <= 1'b0;
-    else update_valid <= store_take;
+  always_comb begin
+    for (int unsigned w = 0; w < LINE_WORDS; w++) store_touch[w] = |store.strb[4*w+:4];
   end
 
-  always_ff @(posedge clk) begin
-    if (store_take) begin
-      update_idx  <= line_store_idx;
-      update_data <= store.data;
-      update_strb <= store.strb;
-    end
-  end
+  // WAIT BUFFER
+  kok_lbuf_wait #(
+      .ENTRIES  (WAIT_ENTRIES),
+      .REQUEST_W($bits(load_t))
+  ) u_wait (
+      .clk           (clk),
+      .rst           (rst),
+      .room          (wait_room),
+      .park_valid    (look_park),
+      .park_replay   (look_replay),
+      .park_slot     (look_slot),
+      .park_write    (look_wait_write),
+      .park_woken    (ack_last && ack_line == look.line),
+      .park_line     (look.line),
+      .park_request  (look),
+      .done_valid    (look_go && look_replay),
+      .done_slot     (look_slot),
+      .ack_last      (ack_last),
+      .ack_line      (ack_line),
+      .mshr_ready    (mshr_free && mshr_request_ready),
+      .replay_valid  (replay_valid),
+      .replay_slot   (replay_slot),
+      .replay_request(replay_request),
+      .replay_take   (replay_take),
+      .mshr_waiting  (wait_mshr),
+      .store_line    (store.line),
+      .store_blocked (wait_store_blocked)
+  );
 
   // INVALIDATE
   // A write error invalidates its line through the same port, ahead of the core.
@@ -303,12 +374,14 @@ module kok_lbuf
   logic                  deliver_sent;  // every waiting request answered
   logic                  deliver_install;  // line allocation still to do
   logic                  deliver_installed;
+  logic                  deliver_pinned;
   logic                  deliver_error;
   logic                  deliver_send;
   logic                  deliver_last;
   logic                  install_cancel;
   logic                  install_try;
   logic                  fill_take;
+  logic                  fill_pinned;  // no usable victim, delivered without allocating
   logic                  install_left;
   logic                  deliver_finish;
   logic                  done_pop;
@@ -318,15 +391,22 @@ module kok_lbuf
   assign install_cancel = deliver_valid && deliver_install
       && (!deliver_fill || fill_present
           || (kill_valid && (kill_all || kill_line == deliver_line)));
-  assign install_try = deliver_valid && deliver_install && !install_cancel && !update_valid;
+  assign install_try = deliver_valid && deliver_install && !install_cancel && !merge_valid;
   assign fill_take = install_try && victim_ok;
-  assign install_left = deliver_install && !install_cancel && !fill_take;
+  assign fill_pinned = install_try && victim_none;
+  assign install_left = deliver_install && !install_cancel && !fill_take && !fill_pinned;
   assign deliver_finish = deliver_valid && (deliver_sent || (deliver_send && deliver_last))
       && !install_left;
 
   // Read and write errors share the error port, so a fill with a read error
   // is not started in a cycle that reports a write error.
   assign done_pop = done_valid && (!deliver_valid || deliver_finish) && !ack_error;
+
+  // indexed fill freed without installing, other than for want of a victim
+  logic no_allocate_now;
+
+  assign no_allocate_now = deliver_finish && deliver_indexed && !deliver_installed && !fill_take
+      && !deliver_pinned && !fill_pinned;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -347,11 +427,13 @@ module kok_lbuf
       deliver_tag       <= done_head;
       deliver_sent      <= 1'b0;
       deliver_installed <= 1'b0;
+      deliver_pinned    <= 1'b0;
       deliver_error     <= done_error;
     end else begin
       if (deliver_send && !deliver_last) deliver_tag <= walk_next;
       if (deliver_send && deliver_last) deliver_sent <= 1'b1;
       if (fill_take) deliver_installed <= 1'b1;
+      if (fill_pinned) deliver_pinned <= 1'b1;
     end
   end
 
@@ -361,9 +443,12 @@ module kok_lbuf
     if (rst) begin
       deliver_starved_q <= 1'b0;
       fill_starved_q    <= 1'b0;
+      store_starved_q   <= 1'b0;
     end else begin
       deliver_starved_q <= deliver_valid && !deliver_sent && hit_rsp_valid;
-      fill_starved_q    <= deliver_valid && deliver_install && !install_cancel && update_valid;
+      fill_starved_q <= deliver_valid && deliver_install && !install_cancel && merge_valid;
+      store_starved_q   <= store_valid && !store_blocked && write_ready && !fill_starved_q
+          && line_store_hit && load_take;
     end
   end
 
@@ -378,50 +463,68 @@ module kok_lbuf
 
   // LINES
   kok_lbuf_lines u_lines (
-      .clk              (clk),
-      .rst              (rst),
-      .load_line        (look.line),
-      .load_touch       (look.touch),
-      .load_hit         (line_load_hit),
-      .load_idx         (line_load_idx),
-      .load_touch_new   (line_touch_new),
-      .load_temporal_new(line_temporal_new),
-      .load_take        (load_take),
-      .store_line       (store.line),
-      .store_hit        (line_store_hit),
-      .store_idx        (line_store_idx),
-      .store_take       (store_take),
-      .read_done        (read_valid),
-      .read_idx         (read_idx),
-      .update_done      (update_valid),
-      .update_idx       (update_idx),
-      .fill_line        (deliver_line),
-      .fill_touch       (deliver_touch),
-      .fill_temporal    (deliver_temporal),
-      .fill_present     (fill_present),
-      .victim_ok        (victim_ok),
-      .victim_none      (victim_none),
-      .victim_idx       (victim_idx),
-      .fill_take        (fill_take),
-      .evict_valid      (evict_valid),
-      .evict_line       (evict_line),
-      .evict_touch      (evict_touch),
-      .evict_temporal   (evict_temporal),
-      .inval_valid      (kill_valid),
-      .inval_all        (kill_all),
-      .inval_line       (kill_line),
-      .drop_block       (fill_take),
-      .drop_valid       (drop_valid),
-      .drop_line        (drop_line),
-      .drop_touch       (drop_touch),
-      .drop_temporal    (drop_temporal),
-      .rd_en            (read_valid),
-      .rd_idx           (read_idx),
-      .rd_data          (line_rd_data),
-      .wr_en            (update_valid || fill_take),
-      .wr_idx           (update_valid ? update_idx : victim_idx),
-      .wr_data          (update_valid ? update_data : fill_data),
-      .wr_strb          (update_valid ? update_strb : '1)
+      .clk               (clk),
+      .rst               (rst),
+      .load_line         (look.line),
+      .load_touch        (look.touch),
+      .load_hit          (line_load_hit),
+      .load_idx          (line_load_idx),
+      .load_touch_new    (line_touch_new),
+      .load_temporal_new (line_temporal_new),
+      .load_take         (load_take),
+      .store_line        (store.line),
+      .store_touch       (store_touch),
+      .store_hit         (line_store_hit),
+      .store_idx         (line_store_idx),
+      .store_touch_new   (store_touch_new),
+      .store_temporal_new(store_temporal_new),
+      .store_take        (store_take),
+      .read_done         (read_valid),
+      .read_idx          (read_idx),
+      .fetch_valid       (fetch_valid),
+      .fetch_idx         (fetch_idx),
+      .update_done       (merge_valid),
+      .update_idx        (merge_idx),
+      .fill_line         (deliver_line),
+      .fill_touch        (deliver_touch),
+      .fill_temporal     (deliver_temporal),
+      .fill_present      (fill_present),
+      .victim_ok         (victim_ok),
+      .victim_none       (victim_none),
+      .victim_idx        (victim_idx),
+      .fill_take         (fill_take),
+      .evict_valid       (evict_valid),
+      .evict_line        (evict_line),
+      .evict_touch       (evict_touch),
+      .evict_temporal    (evict_temporal),
+      .inval_valid       (kill_valid),
+      .inval_all         (kill_all),
+      .inval_line        (kill_line),
+      .drop_block        (fill_take),
+      .drop_valid        (drop_valid),
+      .drop_line         (drop_line),
+      .drop_touch        (drop_touch),
+      .drop_temporal     (drop_temporal)
+  );
+
+  // LINE DATA
+  kok_lbuf_data u_data (
+      .clk        (clk),
+      .rst        (rst),
+      .read_valid (read_valid),
+      .read_idx   (read_idx),
+      .read_data  (line_rd_data),
+      .store_take (store_take),
+      .store_idx  (line_store_idx),
+      .store_data (store.data),
+      .store_strb (store.strb),
+      .fetch_valid(fetch_valid),
+      .fetch_idx  (fetch_idx),
+      .merge_valid(merge_valid),
+      .merge_idx  (merge_idx),
+      .fill_take  (fill_take),
+      .fill_idx   (victim_idx),
+      .fill_data  (fill_data)
   );
 
   // DETECTION TABLE
@@ -499,6 +602,7 @@ module kok_lbuf
       .ack_valid   (ack_valid),
       .ack_error   (ack_error),
       .ack_line    (ack_line),
+      .ack_last    (ack_last),
       .axi_awvalid (axi_awvalid),
       .axi_awready (axi_awready),
       .axi_awline  (aw_line),
@@ -550,65 +654,47 @@ module kok_lbuf
   end
 
   // TRACE
-  // Evictions always win the port because they close a tour. An allocation
-  // beaten by an eviction waits in one slot, and a hit that finds the port
-  // taken is not traced.
-  trace_t trace_evict;
-  trace_t trace_alloc;
-  trace_t trace_hit;
-  logic   alloc_wait_valid;
-  trace_t alloc_wait;
-  logic   evict_now;
-  trace_t trace_next;
-  logic   trace_next_valid;
+  // One slot per event source. A line has at most one event per cycle, so
+  // the slots need no order among themselves.
+  trace_t [TRACE_SLOTS-1:0] trace_next;
+  logic   [TRACE_SLOTS-1:0] trace_next_valid;
 
-  assign evict_now = evict_valid || drop_valid;
-  assign trace_evict = evict_valid ?
+  assign trace_next_valid = {store_take, load_take, fill_take, evict_valid || drop_valid};
+  assign trace_next[TRACE_SLOT_EVICT] = evict_valid ?
       '{kind: TRACE_EVICT, line: evict_line, touch: evict_touch, temporal: evict_temporal} :
       '{kind: TRACE_EVICT, line: drop_line, touch: drop_touch, temporal: drop_temporal};
-  assign trace_alloc = '{
+  assign trace_next[TRACE_SLOT_ALLOCATE] = '{
           kind: TRACE_ALLOCATE,
           line: deliver_line,
           touch: deliver_touch,
           temporal: deliver_temporal
       };
-  assign trace_hit = '{
+  assign trace_next[TRACE_SLOT_LOAD_HIT] = '{
           kind: TRACE_HIT,
           line: look.line,
           touch: line_touch_new,
           temporal: line_temporal_new
       };
-
-  always_comb begin
-    trace_next_valid = 1'b1;
-    if (evict_now) trace_next = trace_evict;
-    else if (alloc_wait_valid) trace_next = alloc_wait;
-    else if (fill_take) trace_next = trace_alloc;
-    else if (load_take) trace_next = trace_hit;
-    else begin
-      trace_next = trace_hit;
-      trace_next_valid = 1'b0;
-    end
-  end
+  assign trace_next[TRACE_SLOT_STORE_HIT] = '{
+          kind: TRACE_HIT,
+          line: store.line,
+          touch: store_touch_new,
+          temporal: store_temporal_new
+      };
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      trace_valid      <= 1'b0;
-      alloc_wait_valid <= 1'b0;
-    end else begin
-      trace_valid <= trace_next_valid;
-      if (fill_take && (evict_now || alloc_wait_valid)) alloc_wait_valid <= 1'b1;
-      else if (!evict_now) alloc_wait_valid <= 1'b0;
-    end
+    if (rst) trace_valid <= '0;
+    else trace_valid <= trace_next_valid;
   end
 
-  always_ff @(posedge clk) begin
-    if (fill_take && (evict_now || alloc_wait_valid)) alloc_wait <= trace_alloc;
-    if (trace_next_valid) begin
-      trace_kind     <= trace_next.kind;
-      trace_line     <= trace_next.line;
-      trace_touch    <= trace_next.touch;
-      trace_temporal <= trace_next.temporal;
+  for (genvar t = 0; t < TRACE_SLOTS; t++) begin : g_trace
+    always_ff @(posedge clk) begin
+      if (trace_next_valid[t]) begin
+        trace_kind[2*t+:2]                     <= trace_next[t].kind;
+        trace_line[LINE_ADDR_W*t+:LINE_ADDR_W] <= trace_next[t].line;
+        trace_touch[LINE_WORDS*t+:LINE_WORDS]  <= trace_next[t].touch;
+        trace_temporal[t]                      <= trace_next[t].temporal;
+      end
     end
   end
 
@@ -619,12 +705,14 @@ module kok_lbuf
     end else begin
       events.lookup      <= look_go && look.indexed;
       events.hit         <= load_take;
+      events.store       <= store_go;
+      events.store_hit   <= store_take;
       events.miss        <= alloc_valid && look.indexed;
       events.mshr_join   <= join_valid;
       events.allocate    <= fill_take;
-      events.evict       <= evict_now;
-      events.no_allocate <= deliver_finish && deliver_indexed && !deliver_installed && !fill_take;
-      events.all_pinned  <= install_try && victim_none;
+      events.evict       <= evict_valid || drop_valid;
+      events.no_allocate <= no_allocate_now;
+      events.all_pinned  <= fill_pinned;
       events.axi_read    <= axi_arvalid && axi_arready;
       events.axi_write   <= axi_awvalid && axi_awready;
       events.bus_error   <= ack_error || read_error_report;

@@ -1,7 +1,9 @@
 // Port and ordering assertions of the line buffer.
 module kok_lbuf_check
   import kok_pkg::*;
-(
+#(
+    parameter int unsigned WAIT_ENTRIES = 4
+) (
     input logic clk,
     input logic rst,
 
@@ -32,7 +34,21 @@ module kok_lbuf_check
     input logic                  axi_rlast,
 
     input logic fill_take,
-    input logic deliver_error
+    input logic fill_pinned,
+    input logic install_left,
+    input logic deliver_error,
+
+    input logic                    ld_accept,
+    input logic                    look_go,
+    input logic                    skid_load_valid,
+    input logic                    look_valid,
+    input logic [WAIT_ENTRIES-1:0] wait_valid,
+    input logic [WAIT_ENTRIES-1:0] wait_in_flight,
+
+    input logic [            TRACE_SLOTS-1:0] trace_valid,
+    input logic [          2*TRACE_SLOTS-1:0] trace_kind,
+    input logic [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line,
+    input logic [           BUFFER_LINES-1:0] line_valid
 );
 
   localparam int unsigned WRITE_SLOTS = WRITES_OUTSTANDING + 8;  // AW ahead of B
@@ -177,39 +193,117 @@ module kok_lbuf_check
   a_ack_after_store :
   assert property (@(posedge clk) disable iff (rst) ack_valid |-> stores_acked < stores_accepted);
 
+  // LOAD REQUESTS
+  // Every accepted load is in the skid register, the lookup stage or the
+  // wait buffer until the lookup stage finishes it, so none is lost or
+  // doubled by stepping aside.
+  int unsigned loads_accepted;
+  int unsigned loads_finished;
+  int unsigned loads_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loads_accepted <= 0;
+      loads_finished <= 0;
+    end else begin
+      loads_accepted <= loads_accepted + 32'(ld_accept);
+      loads_finished <= loads_finished + 32'(look_go);
+    end
+  end
+
+  assign loads_held = 32'(skid_load_valid) + 32'(look_valid) + 32'($countones(
+      wait_valid & ~wait_in_flight
+  ));
+
+  a_loads_conserved :
+  assert property (@(posedge clk) disable iff (rst) loads_accepted - loads_finished == loads_held);
+
+  // TRACE
+  // The lines held always equal the traced allocations less the traced
+  // evictions, so no tour event is lost or doubled.
+  int   trace_balance_q;
+  int   trace_delta;
+  logic trace_same_line;
+
+  always_comb begin
+    trace_delta = 0;
+    trace_same_line = 1'b0;
+    for (int unsigned t = 0; t < TRACE_SLOTS; t++) begin
+      if (trace_valid[t] && trace_kind[2*t+:2] == TRACE_ALLOCATE) trace_delta++;
+      if (trace_valid[t] && trace_kind[2*t+:2] == TRACE_EVICT) trace_delta--;
+      for (int unsigned u = 0; u < t; u++) begin
+        if (trace_valid[t] && trace_valid[u]
+            && trace_line[LINE_ADDR_W*t+:LINE_ADDR_W] == trace_line[LINE_ADDR_W*u+:LINE_ADDR_W]) begin
+          trace_same_line = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) trace_balance_q <= 0;
+    else trace_balance_q <= trace_balance_q + trace_delta;
+  end
+
+  a_trace_balanced :
+  assert property (@(posedge clk) disable iff (rst) trace_balance_q + trace_delta == $countones(
+      line_valid
+  ));
+
+  a_trace_lines_distinct :
+  assert property (@(posedge clk) disable iff (rst) !trace_same_line);
+
   // FILLS
   a_no_errored_allocation :
   assert property (@(posedge clk) disable iff (rst) fill_take |-> !deliver_error);
 
+  // A fill with no victim at all is done with its install in that cycle.
+  a_pinned_fill_done :
+  assert property (@(posedge clk) disable iff (rst) fill_pinned |-> !fill_take && !install_left);
+
 endmodule
 
-bind kok_lbuf kok_lbuf_check u_lbuf_check (
-    .clk          (clk),
-    .rst          (rst),
-    .ld_ready     (lbuf.ld_ready),
-    .st_valid     (lbuf.st_valid),
-    .st_ready     (lbuf.st_ready),
-    .ack_valid    (lbuf.ack_valid),
-    .inval_ready  (inval_ready),
-    .axi_awvalid  (axi_awvalid),
-    .axi_awready  (axi_awready),
-    .axi_awaddr   (axi_awaddr),
-    .axi_wvalid   (axi_wvalid),
-    .axi_wready   (axi_wready),
-    .axi_wdata    (axi_wdata),
-    .axi_wstrb    (axi_wstrb),
-    .axi_wlast    (axi_wlast),
-    .axi_bvalid   (axi_bvalid),
-    .axi_bready   (axi_bready),
-    .axi_bid      (axi_bid),
-    .axi_arvalid  (axi_arvalid),
-    .axi_arready  (axi_arready),
-    .axi_arid     (axi_arid),
-    .axi_araddr   (axi_araddr),
-    .axi_rvalid   (axi_rvalid),
-    .axi_rready   (axi_rready),
-    .axi_rid      (axi_rid),
-    .axi_rlast    (axi_rlast),
-    .fill_take    (fill_take),
-    .deliver_error(deliver_error)
+bind kok_lbuf kok_lbuf_check #(
+    .WAIT_ENTRIES(WAIT_ENTRIES)
+) u_lbuf_check (
+    .clk            (clk),
+    .rst            (rst),
+    .ld_ready       (lbuf.ld_ready),
+    .st_valid       (lbuf.st_valid),
+    .st_ready       (lbuf.st_ready),
+    .ack_valid      (lbuf.ack_valid),
+    .inval_ready    (inval_ready),
+    .axi_awvalid    (axi_awvalid),
+    .axi_awready    (axi_awready),
+    .axi_awaddr     (axi_awaddr),
+    .axi_wvalid     (axi_wvalid),
+    .axi_wready     (axi_wready),
+    .axi_wdata      (axi_wdata),
+    .axi_wstrb      (axi_wstrb),
+    .axi_wlast      (axi_wlast),
+    .axi_bvalid     (axi_bvalid),
+    .axi_bready     (axi_bready),
+    .axi_bid        (axi_bid),
+    .axi_arvalid    (axi_arvalid),
+    .axi_arready    (axi_arready),
+    .axi_arid       (axi_arid),
+    .axi_araddr     (axi_araddr),
+    .axi_rvalid     (axi_rvalid),
+    .axi_rready     (axi_rready),
+    .axi_rid        (axi_rid),
+    .axi_rlast      (axi_rlast),
+    .fill_take      (fill_take),
+    .fill_pinned    (fill_pinned),
+    .install_left   (install_left),
+    .deliver_error  (deliver_error),
+    .ld_accept      (ld_accept),
+    .look_go        (look_go),
+    .skid_load_valid(skid_load_valid),
+    .look_valid     (look_valid),
+    .wait_valid     (u_wait.valid),
+    .wait_in_flight (u_wait.in_flight),
+    .trace_valid    (trace_valid),
+    .trace_kind     (trace_kind),
+    .trace_line     (trace_line),
+    .line_valid     (u_lines.valid)
 );

@@ -18,11 +18,16 @@ module kok_lbuf_lines
 
     // STORE LOOKUP
     input  logic [LINE_ADDR_W-1:0] store_line,
+    input  logic [ LINE_WORDS-1:0] store_touch,
     output logic                   store_hit,
     output logic [      IDX_W-1:0] store_idx,
-    input  logic                   store_take,  // hit enters the update stage
+    output logic [ LINE_WORDS-1:0] store_touch_new,
+    output logic                   store_temporal_new,
+    input  logic                   store_take,          // hit enters the update stage
 
     // PIN RELEASE
+    input logic             fetch_valid,  // store reading its line, still pinned
+    input logic [IDX_W-1:0] fetch_idx,
     input logic             read_done,
     input logic [IDX_W-1:0] read_idx,
     input logic             update_done,
@@ -50,20 +55,13 @@ module kok_lbuf_lines
     output logic                   drop_valid,
     output logic [LINE_ADDR_W-1:0] drop_line,
     output logic [ LINE_WORDS-1:0] drop_touch,
-    output logic                   drop_temporal,
-
-    // DATA
-    input  logic                  rd_en,
-    input  logic [     IDX_W-1:0] rd_idx,
-    output logic [ LINE_BITS-1:0] rd_data,
-    input  logic                  wr_en,
-    input  logic [     IDX_W-1:0] wr_idx,
-    input  logic [ LINE_BITS-1:0] wr_data,
-    input  logic [LINE_BYTES-1:0] wr_strb
+    output logic                   drop_temporal
 );
 
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
   localparam int unsigned PICKS = 4;
+  localparam int unsigned AGE_FILLS = 2 * BUFFER_LINES;  // allocations without a hit
+  localparam int unsigned AGE_W = $clog2(AGE_FILLS + 1);
 
   typedef logic [BUFFER_LINES-1:0] mask_t;
 
@@ -74,6 +72,7 @@ module kok_lbuf_lines
   logic [LINE_ADDR_W-1:0] tag[BUFFER_LINES];
   logic [LINE_WORDS-1:0] touch[BUFFER_LINES];
   logic [PIN_W-1:0] pin[BUFFER_LINES];
+  logic [AGE_W-1:0] age[BUFFER_LINES];
   mask_t unpinned;
 
   // victim picks from the previous cycle
@@ -127,6 +126,8 @@ module kok_lbuf_lines
   assign load_temporal_new = temporal[load_idx] || ((touch[load_idx] & load_touch) != '0);
   assign store_hit = |store_match;
   assign store_idx = encode(store_match);
+  assign store_touch_new = touch[store_idx] | store_touch;
+  assign store_temporal_new = temporal[store_idx] || ((touch[store_idx] & store_touch) != '0);
   assign fill_present = |fill_match;
 
   // VICTIM PRESELECTION
@@ -178,6 +179,7 @@ module kok_lbuf_lines
     if (load_hit) busy = busy | load_match;
     if (store_hit) busy = busy | store_match;
     if (read_done) busy = busy | decode(read_idx);
+    if (fetch_valid) busy = busy | decode(fetch_idx);
     if (last_fill_q) busy = busy | decode(last_fill_idx_q);
   end
 
@@ -204,6 +206,20 @@ module kok_lbuf_lines
   assign drop_temporal = temporal[drop_idx];
 
   // STATE UPDATE
+  // A line that sees AGE_FILLS allocations of other lines without a hit of
+  // its own loses its temporal bit, so an old hot table cannot keep the
+  // buffer from a new one.
+  mask_t hit_now;
+  mask_t aged;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      hit_now[i] = (load_take && load_idx == IDX_W'(i)) || (store_take && store_idx == IDX_W'(i));
+      aged[i] = fill_take && victim_idx != IDX_W'(i) && !hit_now[i]
+          && age[i] == AGE_W'(AGE_FILLS - 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       valid       <= '0;
@@ -213,6 +229,7 @@ module kok_lbuf_lines
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i]   <= '0;
         touch[i] <= '0;
+        age[i]   <= '0;
       end
     end else begin
       last_fill_q <= fill_take;
@@ -223,11 +240,20 @@ module kok_lbuf_lines
             + PIN_W'(store_take && store_idx == IDX_W'(i))
             - PIN_W'(read_done && read_idx == IDX_W'(i))
             - PIN_W'(update_done && update_idx == IDX_W'(i));
+        if (hit_now[i]) age[i] <= '0;
+        else if (fill_take && age[i] != AGE_W'(AGE_FILLS)) age[i] <= age[i] + 1'b1;
       end
+
+      temporal <= temporal & ~aged;
 
       if (load_take) begin
         touch[load_idx]    <= load_touch_new;
         temporal[load_idx] <= load_temporal_new;
+      end
+
+      if (store_take) begin
+        touch[store_idx]    <= store_touch_new;
+        temporal[store_idx] <= store_temporal_new;
       end
 
       if (inval_valid) doomed <= doomed | inval_match;
@@ -242,6 +268,7 @@ module kok_lbuf_lines
         doomed[victim_idx]   <= 1'b0;
         touch[victim_idx]    <= fill_touch;
         temporal[victim_idx] <= fill_temporal;
+        age[victim_idx]      <= '0;
       end
     end
   end
@@ -256,40 +283,15 @@ module kok_lbuf_lines
   // RECENCY
   kok_lbuf_lru #(
       .ENTRIES(BUFFER_LINES),
+      .TOUCHES(3),
       .PICKS  (PICKS)
   ) u_lru (
-      .clk         (clk),
-      .rst         (rst),
-      .touch0_valid(load_take),
-      .touch0_idx  (load_idx),
-      .touch1_valid(fill_take),
-      .touch1_idx  (victim_idx),
-      .pick_mask   (pick_mask),
-      .pick_onehot (pick_onehot)
-  );
-
-  // LINE DATA
-  // The second read port stays idle. This wrapper is the one with byte write
-  // enables, which store updates need.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LINE_BITS-1:0] spare_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kok_ram_2r1w #(
-      .WIDTH(LINE_BITS),
-      .DEPTH(BUFFER_LINES)
-  ) u_data (
-      .clk     (clk),
-      .rd0_en  (rd_en),
-      .rd0_addr(rd_idx),
-      .rd0_data(rd_data),
-      .rd1_en  (1'b0),
-      .rd1_addr('0),
-      .rd1_data(spare_rd_data),
-      .wr_en   (wr_en),
-      .wr_addr (wr_idx),
-      .wr_data (wr_data),
-      .wr_strb (wr_strb)
+      .clk        (clk),
+      .rst        (rst),
+      .touch_valid({fill_take, store_take, load_take}),
+      .touch_idx  ({victim_idx, store_idx, load_idx}),
+      .pick_mask  (pick_mask),
+      .pick_onehot(pick_onehot)
   );
 
 endmodule
