@@ -105,6 +105,10 @@ module kok_vlsu
   logic drain_rd_ready;
   logic [PREG_W-1:0] drain_rd_preg;
   logic drain_rd_beat;
+  logic index_rd_valid;
+  logic index_rd_ready;
+  logic [PREG_W-1:0] index_rd_preg;
+  logic index_rd_beat;
 
   read_client_e read_grant;
   read_client_e read_hold;  // client whose read was offered and refused
@@ -116,6 +120,7 @@ module kok_vlsu
     else if (copy_rd_valid) read_grant = READ_COPY;
     else if (drain_rd_valid) read_grant = READ_DRAIN;
     else if (mask_rd_valid) read_grant = READ_MASK;
+    else if (index_rd_valid) read_grant = READ_INDEX;
     else read_grant = READ_NONE;
   end
 
@@ -136,6 +141,11 @@ module kok_vlsu
         vrf.rd_preg  = mask_rd_preg;
         vrf.rd_beat  = mask_rd_beat;
       end
+      READ_INDEX: begin
+        vrf.rd_valid = index_rd_valid;
+        vrf.rd_preg  = index_rd_preg;
+        vrf.rd_beat  = index_rd_beat;
+      end
       default: begin
         vrf.rd_valid = 1'b0;
         vrf.rd_preg  = '0;
@@ -147,9 +157,18 @@ module kok_vlsu
   assign copy_rd_ready  = vrf.rd_ready && (read_grant == READ_COPY);
   assign drain_rd_ready = vrf.rd_ready && (read_grant == READ_DRAIN);
   assign mask_rd_ready  = vrf.rd_ready && (read_grant == READ_MASK);
+  assign index_rd_ready = vrf.rd_ready && (read_grant == READ_INDEX);
 
-  // Mask reads of squashed micro-ops still return, so their data is dropped
-  // here rather than handed to the next micro-op.
+  // Generation reads belong to micro-ops that a squash removes.
+  function automatic logic generation_read(read_client_e client);
+    return client == READ_MASK || client == READ_INDEX;
+  endfunction
+
+  logic grant_dropped;
+  assign grant_dropped = squash && generation_read(read_grant);
+
+  // Mask and index reads of squashed micro-ops still return, so their data is
+  // dropped here rather than handed to the next micro-op.
   always_ff @(posedge clk) begin
     if (rst) begin
       read_hold <= READ_NONE;
@@ -158,14 +177,14 @@ module kok_vlsu
         read_beat[s]   <= 1'b0;
       end
     end else begin
-      read_hold <= (vrf.rd_valid && !vrf.rd_ready && !(squash && read_grant == READ_MASK))
-          ? read_grant : READ_NONE;
-      read_client[0] <= (vrf.rd_valid && vrf.rd_ready
-                         && !(squash && read_grant == READ_MASK)) ? read_grant : READ_NONE;
+      read_hold <= (vrf.rd_valid && !vrf.rd_ready && !grant_dropped) ? read_grant : READ_NONE;
+      read_client[0] <= (vrf.rd_valid && vrf.rd_ready && !grant_dropped) ? read_grant : READ_NONE;
       read_beat[0] <= vrf.rd_beat;
       for (int unsigned s = 1; s < VRF_READ_LATENCY; s++) begin
-        read_client[s] <= (squash && read_client[s-1] == READ_MASK) ? READ_NONE : read_client[s-1];
-        read_beat[s]   <= read_beat[s-1];
+        read_client[s] <= (squash && generation_read(
+            read_client[s-1]
+        )) ? READ_NONE : read_client[s-1];
+        read_beat[s] <= read_beat[s-1];
       end
     end
   end
@@ -228,6 +247,7 @@ module kok_vlsu
   logic                          start_valid;
   gen_start_t                    start;
   logic       [LINE_COUNT_W-1:0] tags_taken;
+  logic                          index_data_valid;
   logic                          sq_taken;
   logic       [           K-1:0] line_valid;
   gen_line_t                     line             [K];
@@ -243,60 +263,67 @@ module kok_vlsu
   logic                          stores_held;
   logic                          mask_data_valid;
 
-  assign mask_data_valid = (returning == READ_MASK);
+  assign mask_data_valid  = (returning == READ_MASK);
+  assign index_data_valid = (returning == READ_INDEX);
 
   kok_vlsu_agen u_agen (
-      .clk            (clk),
-      .rst            (rst),
-      .squash         (squash),
-      .uop_valid      (mem_uop.valid),
-      .uop_ready      (mem_uop.ready),
-      .uop            (mem_uop.ruop),
-      .written        (mem_uop.written),
-      .mask_rd_valid  (mask_rd_valid),
-      .mask_rd_ready  (mask_rd_ready),
-      .mask_rd_preg   (mask_rd_preg),
-      .mask_rd_beat   (mask_rd_beat),
-      .mask_data_valid(mask_data_valid),
-      .mask_data_beat (returning_beat),
-      .mask_data      (vrf.rd_data),
-      .lookup_vpn     (lookup_vpn),
-      .lookup_hit     (lookup_hit),
-      .lookup_ppn     (lookup_ppn),
-      .lookup_size    (lookup_size),
-      .lookup_readable(lookup_readable),
-      .lookup_writable(lookup_writable),
-      .miss_valid     (miss_valid),
-      .miss_ready     (miss_ready),
-      .miss_vpn       (miss_vpn),
-      .miss_store     (miss_store),
-      .answer_valid   (answer_valid),
-      .answer_fault   (answer_fault),
-      .answer_readable(answer_readable),
-      .answer_writable(answer_writable),
-      .load_room      (load_room),
-      .store_room     (store_room),
-      .tags_free      (tags_free),
-      .tag_tail       (tag_tail),
-      .sq_free        (sq_free),
-      .start_valid    (start_valid),
-      .start          (start),
-      .end_valid      (end_valid),
-      .end_info       (end_info),
-      .tags_taken     (tags_taken),
-      .sq_taken       (sq_taken),
-      .line_valid     (line_valid),
-      .line           (line),
-      .line_tag       (line_tag),
-      .line_store     (line_store),
-      .report_busy    (load_report_busy),
-      .report_valid   (gen_report_valid),
-      .report         (gen_report),
-      .fault_record   (fault_record),
-      .fault_reported (fault_reported),
-      .busy_regs      (gen_busy),
-      .loads_held     (loads_held),
-      .stores_held    (stores_held)
+      .clk             (clk),
+      .rst             (rst),
+      .squash          (squash),
+      .uop_valid       (mem_uop.valid),
+      .uop_ready       (mem_uop.ready),
+      .uop             (mem_uop.ruop),
+      .written         (mem_uop.written),
+      .mask_rd_valid   (mask_rd_valid),
+      .mask_rd_ready   (mask_rd_ready),
+      .mask_rd_preg    (mask_rd_preg),
+      .mask_rd_beat    (mask_rd_beat),
+      .mask_data_valid (mask_data_valid),
+      .mask_data_beat  (returning_beat),
+      .mask_data       (vrf.rd_data),
+      .index_rd_valid  (index_rd_valid),
+      .index_rd_ready  (index_rd_ready),
+      .index_rd_preg   (index_rd_preg),
+      .index_rd_beat   (index_rd_beat),
+      .index_data_valid(index_data_valid),
+      .index_data_beat (returning_beat),
+      .lookup_vpn      (lookup_vpn),
+      .lookup_hit      (lookup_hit),
+      .lookup_ppn      (lookup_ppn),
+      .lookup_size     (lookup_size),
+      .lookup_readable (lookup_readable),
+      .lookup_writable (lookup_writable),
+      .miss_valid      (miss_valid),
+      .miss_ready      (miss_ready),
+      .miss_vpn        (miss_vpn),
+      .miss_store      (miss_store),
+      .answer_valid    (answer_valid),
+      .answer_fault    (answer_fault),
+      .answer_readable (answer_readable),
+      .answer_writable (answer_writable),
+      .load_room       (load_room),
+      .store_room      (store_room),
+      .tags_free       (tags_free),
+      .tag_tail        (tag_tail),
+      .sq_free         (sq_free),
+      .start_valid     (start_valid),
+      .start           (start),
+      .end_valid       (end_valid),
+      .end_info        (end_info),
+      .tags_taken      (tags_taken),
+      .sq_taken        (sq_taken),
+      .line_valid      (line_valid),
+      .line            (line),
+      .line_tag        (line_tag),
+      .line_store      (line_store),
+      .report_busy     (load_report_busy),
+      .report_valid    (gen_report_valid),
+      .report          (gen_report),
+      .fault_record    (fault_record),
+      .fault_reported  (fault_reported),
+      .busy_regs       (gen_busy),
+      .loads_held      (loads_held),
+      .stores_held     (stores_held)
   );
 
   // LOAD REQUESTS

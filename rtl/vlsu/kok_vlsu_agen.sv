@@ -1,4 +1,4 @@
-// Unit-stride address generation and translation of memory micro-ops.
+// Address generation and translation of memory micro-ops.
 module kok_vlsu_agen
   import kok_pkg::*;
   import kok_vlsu_pkg::*;
@@ -21,6 +21,14 @@ module kok_vlsu_agen
     input  logic              mask_data_valid,
     input  logic              mask_data_beat,
     input  logic [  DLEN-1:0] mask_data,
+
+    // INDEX READS
+    output logic              index_rd_valid,
+    input  logic              index_rd_ready,
+    output logic [PREG_W-1:0] index_rd_preg,
+    output logic              index_rd_beat,
+    input  logic              index_data_valid,
+    input  logic              index_data_beat,
 
     // MICRO-TLB
     output logic       [VPN_W-1:0] lookup_vpn     [UNIT_LINES_PER_CYCLE],
@@ -69,7 +77,6 @@ module kok_vlsu_agen
     output logic                 stores_held
 );
 
-  localparam int unsigned LINE_VA_W = XLEN - LINE_OFFSET_W;
   localparam int unsigned K = UNIT_LINES_PER_CYCLE;
 
   typedef enum logic [1:0] {
@@ -97,6 +104,7 @@ module kok_vlsu_agen
   ruop_t m_uop;
   logic [XLEN-1:0] m_addr;
   logic [VLENB-1:0] m_elements;  // mask bit per element of the register
+  logic m_element;  // strided or indexed
   logic m_advance;
 
   // GENERATION STAGE
@@ -107,7 +115,8 @@ module kok_vlsu_agen
   logic [SPAN_BYTES-1:0] g_span;
   logic [UOP_LINES-1:0] g_pending;
   logic [LINE_VA_W-1:0] g_line_va[UOP_LINES];
-  logic [LINE_COUNT_W-1:0] g_lines;
+  logic [REQ_COUNT_W-1:0] g_lines;
+  logic g_element;  // strided or indexed
   /* verilator lint_on UNUSEDSIGNAL */
   logic g_skip;
   gen_state_e g_state;
@@ -124,6 +133,10 @@ module kok_vlsu_agen
   logic mask_wait;
 
   // ENTRY
+  // v0 is read once per instruction and held for its later micro-ops.
+  logic mask_reread;
+  assign mask_reread = uop.uop.mask_valid && (uop.uop.first || e_got != 2'b11);
+
   assign e_ready = !e_uop.uop.mask_valid || (e_got == 2'b11);
   assign e_advance = e_valid && e_ready && (!m_valid || m_advance);
   assign uop_ready = !rst && !squash && (!e_valid || e_advance);
@@ -141,13 +154,15 @@ module kok_vlsu_agen
     end else begin
       if (uop_valid && uop_ready) begin
         e_valid <= 1'b1;
-        e_asked <= '0;
-        e_got   <= '0;
       end else if (e_advance) begin
         e_valid <= 1'b0;
       end
       if (mask_rd_valid && mask_rd_ready) e_asked[mask_rd_beat] <= 1'b1;
       if (mask_data_valid) e_got[mask_data_beat] <= 1'b1;
+      if (uop_valid && uop_ready && mask_reread) begin
+        e_asked <= '0;
+        e_got   <= '0;
+      end
     end
   end
 
@@ -232,11 +247,66 @@ module kok_vlsu_agen
           pdst: m_uop.pdst,
           pold: m_uop.pold,
           pdata: m_uop.psrc3,
-          rob_idx: m_uop.rob_idx
+          rob_idx: m_uop.rob_idx,
+          offset: m_element ? '0 : m_addr[LINE_OFFSET_W-1:0]
       };
+
+  // ELEMENT GENERATION
+  logic   [         K-1:0] emit;
+  logic                    egen_stop;
+  logic                    head_valid;
+  logic   [ LINE_VA_W-1:0] head_line_va;
+  logic   [REG_OFFSET_W:0] head_element;
+  logic   [      XLEN-1:0] head_address;
+  logic   [LINE_BYTES-1:0] head_bytes;
+  piece_t [    PIECES-1:0] head_pieces;
+  logic                    egen_done;
+  logic   [REG_OFFSET_W:0] g_fault_element;
+  logic   [      XLEN-1:0] g_fault_address;
+
+  assign m_element = m_uop.uop.mop != MOP_UNIT;
+  assign egen_stop = g_valid && g_element && (g_state == GEN_FAULT);
+
+  kok_vlsu_egen u_egen (
+      .clk             (clk),
+      .rst             (rst),
+      .squash          (squash),
+      .group_push      (uop_valid && uop_ready && uop.uop.group_valid && uop.uop.mop != MOP_UNIT),
+      .group_pregs     (uop.pgroup),
+      .group_count     (uop.uop.group_count),
+      .written         (written),
+      .index_rd_valid  (index_rd_valid),
+      .index_rd_ready  (index_rd_ready),
+      .index_rd_preg   (index_rd_preg),
+      .index_rd_beat   (index_rd_beat),
+      .index_data_valid(index_data_valid),
+      .index_data_beat (index_data_beat),
+      .index_data      (mask_data),
+      .start           (m_advance && m_element),
+      .start_first     (m_uop.uop.first),
+      .start_indexed   (m_uop.uop.mop[0]),
+      .start_eew       (m_uop.uop.dst_eew),
+      .start_index_eew (m_uop.uop.src_eew),
+      .start_elem_base (m_uop.uop.elem_base),
+      .start_base      (m_uop.uop.scalar),
+      .start_stride    (m_uop.uop.scalar2),
+      .start_regs      (m_uop.uop.group_valid ? m_uop.uop.group_count : '0),
+      .start_bytes     (m_bytes),
+      .start_skip      (!m_uop.uop.first && (inst_stopped || finish_fault)),
+      .stop            (egen_stop),
+      .consume         (g_element && emit[0]),
+      .head_valid      (head_valid),
+      .head_line_va    (head_line_va),
+      .head_element    (head_element),
+      .head_address    (head_address),
+      .head_bytes      (head_bytes),
+      .head_pieces     (head_pieces),
+      .done            (egen_done)
+  );
 
   // LINE CANDIDATES
   logic   [  LINE_IDX_W-1:0] candidate       [K];
+  logic   [   LINE_VA_W-1:0] candidate_va    [K];
   logic   [           K-1:0] candidate_valid;
   logic   [           K-1:0] candidate_ok;
   logic   [           K-1:0] canonical;
@@ -247,7 +317,6 @@ module kok_vlsu_agen
   cause_e                    access_cause;
   cause_e                    page_cause;
   logic   [LINE_COUNT_W-1:0] emit_count;
-  logic   [           K-1:0] emit;
   logic   [   UOP_LINES-1:0] emit_lines;
   logic                      emit_allowed;
 
@@ -266,16 +335,21 @@ module kok_vlsu_agen
       if (candidate_valid[k]) remaining[candidate[k]] = 1'b0;
       // one store line a cycle
       if (k > 0 && g_uop.uop.store) candidate_valid[k] = 1'b0;
+      candidate_va[k] = g_line_va[candidate[k]];
+      if (g_element) begin
+        candidate_valid[k] = (k == 0) && head_valid;
+        candidate_va[k] = head_line_va;
+      end
     end
   end
 
   always_comb begin
     for (int unsigned k = 0; k < K; k++) begin
-      candidate_vpn[k] = g_line_va[candidate[k]][VPN_W+PAGE_OFFSET_W-LINE_OFFSET_W-1:
-                                                PAGE_OFFSET_W-LINE_OFFSET_W];
+      candidate_vpn[k] = candidate_va[k][VPN_W+PAGE_OFFSET_W-LINE_OFFSET_W-1:
+                                         PAGE_OFFSET_W-LINE_OFFSET_W];
       lookup_vpn[k] = candidate_vpn[k];
-      canonical[k] = (g_line_va[candidate[k]][LINE_VA_W-1:VA_W-1-LINE_OFFSET_W] == '0)
-          || (g_line_va[candidate[k]][LINE_VA_W-1:VA_W-1-LINE_OFFSET_W] == '1);
+      canonical[k] = (candidate_va[k][LINE_VA_W-1:VA_W-1-LINE_OFFSET_W] == '0)
+          || (candidate_va[k][LINE_VA_W-1:VA_W-1-LINE_OFFSET_W] == '1);
       candidate_ok[k] = candidate_valid[k] && canonical[k] && lookup_hit[k]
           && (g_uop.uop.store ? lookup_writable[k] : lookup_readable[k]);
     end
@@ -321,8 +395,9 @@ module kok_vlsu_agen
   logic   [         XLEN-1:0] fault_line_addr;
   fault_t                     new_fault;
 
-  assign finish = g_valid && (g_skip || ((g_pending & ~emit_lines) == '0 && g_state == GEN_LOOKUP));
-  assign finish_fault = g_valid && (g_state == GEN_FAULT);
+  assign finish = g_valid && (g_element ? egen_done && (g_skip || g_state == GEN_LOOKUP)
+      : g_skip || ((g_pending & ~emit_lines) == '0 && g_state == GEN_LOOKUP));
+  assign finish_fault = g_valid && (g_state == GEN_FAULT) && egen_done;
   assign completing = (finish || finish_fault) && !report_busy && !squash;
   assign g_done = completing;
 
@@ -335,15 +410,16 @@ module kok_vlsu_agen
     end
     fault_reg_byte = (REG_BYTE_W + 1)'(LINE_BYTES * g_fault_line + fault_line_first)
         - (REG_BYTE_W + 1)'(g_addr[LINE_OFFSET_W-1:0]);
-    fault_local = VL_W'(fault_reg_byte >> g_uop.uop.dst_eew);
-    fault_element_va = g_addr + (XLEN'(fault_local) << g_uop.uop.dst_eew);
+    fault_local = g_element ? VL_W'(g_fault_element) : VL_W'(fault_reg_byte >> g_uop.uop.dst_eew);
+    fault_element_va = g_element ? g_fault_address : g_addr + (XLEN'(fault_local) << g_uop.uop.dst_eew);
     fault_line_addr = {g_line_va[g_fault_line], {LINE_OFFSET_W{1'b0}}};
     for (int unsigned j = 0; j < VLENB; j++) begin
       fault_keep[j] = (VL_W'(j >> g_uop.uop.dst_eew) < fault_local);
     end
     new_fault.cause = g_fault_cause;
     new_fault.element = g_uop.uop.elem_base + fault_local;
-    new_fault.tval = (fault_element_va > fault_line_addr) ? fault_element_va : fault_line_addr;
+    new_fault.tval = (g_element || fault_element_va > fault_line_addr) ? fault_element_va
+        : fault_line_addr;
     new_fault.trim = !g_uop.uop.store && (g_uop.uop.umop == UMOP_FOF) && (new_fault.element != '0);
   end
 
@@ -387,6 +463,7 @@ module kok_vlsu_agen
   always_ff @(posedge clk) begin
     if (m_advance) begin
       g_uop     <= m_uop;
+      g_element <= m_element;
       g_addr    <= m_addr;
       g_bytes   <= m_bytes;
       g_span    <= m_span;
@@ -396,13 +473,15 @@ module kok_vlsu_agen
       g_skip    <= !m_uop.uop.first && (inst_stopped || finish_fault);
     end else begin
       g_pending <= g_pending & ~emit_lines;
-      g_lines   <= g_lines + emit_count;
+      g_lines   <= g_lines + REQ_COUNT_W'(emit_count);
     end
     if (g_state == GEN_LOOKUP) begin
-      g_fault_line  <= candidate[0];
-      g_fault_cause <= c0_cause;
-      miss_vpn      <= candidate_vpn[0];
-      miss_store    <= g_uop.uop.store;
+      g_fault_line    <= candidate[0];
+      g_fault_element <= head_element;
+      g_fault_address <= head_address;
+      g_fault_cause   <= c0_cause;
+      miss_vpn        <= candidate_vpn[0];
+      miss_store      <= g_uop.uop.store;
     end
     if (g_state == GEN_WAIT) begin
       g_fault_cause <= (answer_fault == MMU_ACCESS_FAULT) ? access_cause : page_cause;
@@ -440,8 +519,7 @@ module kok_vlsu_agen
   assign end_valid = completing;
   always_comb begin
     end_info.store  = g_uop.uop.store;
-    end_info.offset = g_addr[LINE_OFFSET_W-1:0];
-    end_info.lines  = g_lines + emit_count;
+    end_info.lines  = g_lines + REQ_COUNT_W'(emit_count);
     end_info.report = !g_uop.uop.store && g_uop.uop.last && stopped_here;
     end_info.count  = (UOP_IDX_W + 1)'(g_uop.uop.index) + 1'b1;
     if (g_skip) end_info.bytes = '0;
@@ -491,21 +569,34 @@ module kok_vlsu_agen
     for (int unsigned k = 0; k < K; k++) begin
       line[k].line <= LINE_ADDR_W'(
           lookup_size[k] == PAGE_1G ? {lookup_ppn[k][PPN_W-1:2*9],
-                                        g_line_va[candidate[k]][2*9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
+                                        candidate_va[k][2*9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
           lookup_size[k] == PAGE_2M ? {lookup_ppn[k][PPN_W-1:9],
-                                        g_line_va[candidate[k]][9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
+                                        candidate_va[k][9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
                                        {lookup_ppn[k],
-                                        g_line_va[candidate[k]][PAGE_OFFSET_W-LINE_OFFSET_W-1:0]});
-      line[k].bytes <= g_span[LINE_BYTES*candidate[k]+:LINE_BYTES];
+                                        candidate_va[k][PAGE_OFFSET_W-LINE_OFFSET_W-1:0]});
+      line[k].bytes <= g_element ? head_bytes : g_span[LINE_BYTES*candidate[k]+:LINE_BYTES];
       line[k].index <= candidate[k];
+      line[k].element <= g_element;
+      line[k].indexed <= g_element && g_uop.uop.mop[0];
+      line[k].pieces <= g_element ? head_pieces : '0;
       line_tag[k] <= tag_tail + LOAD_TAG_W'(k);
     end
     line_store <= g_uop.uop.store;
   end
 
   // BUSY REGISTERS
+  // Index registers stay busy until the micro-op leaves generation, by which
+  // time every one of them has been read.
   always_comb begin
     busy_regs = '0;
+    for (int unsigned r = 0; r < MAX_UOPS; r++) begin
+      if (e_valid && e_uop.uop.group_valid && e_uop.pgroup_valid[r])
+        busy_regs[e_uop.pgroup[r]] = 1'b1;
+      if (m_valid && m_uop.uop.group_valid && m_uop.pgroup_valid[r])
+        busy_regs[m_uop.pgroup[r]] = 1'b1;
+      if (g_valid && g_uop.uop.group_valid && g_uop.pgroup_valid[r])
+        busy_regs[g_uop.pgroup[r]] = 1'b1;
+    end
     if (e_valid) begin
       if (e_uop.uop.mask_valid) busy_regs[e_uop.pmask] = 1'b1;
       if (e_uop.uop.store) busy_regs[e_uop.psrc3] = 1'b1;

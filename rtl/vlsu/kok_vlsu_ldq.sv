@@ -14,7 +14,10 @@ module kok_vlsu_ldq
     input  gen_start_t                    start,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          end_valid,
+    // loads count their requests as the tags are taken
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gen_end_t                      end_info,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [   TAG_PTR_W-1:0] tag_tail_ptr,
     input  logic       [LINE_COUNT_W-1:0] tags_taken,
     output logic                          room,
@@ -84,7 +87,7 @@ module kok_vlsu_ldq
   logic [PREG_W-1:0] pold[LMQ_DEPTH];
   logic [ROB_IDX_W-1:0] rob_idx[LMQ_DEPTH];
   logic [TAG_PTR_W-1:0] first_tag[LMQ_DEPTH];
-  logic [LINE_COUNT_W-1:0] lines[LMQ_DEPTH];
+  logic [REQ_COUNT_W-1:0] lines[LMQ_DEPTH];  // line requests so far
   logic [VLENB-1:0] bytes[LMQ_DEPTH];
   logic [LINE_OFFSET_W-1:0] offset[LMQ_DEPTH];
   logic [UOP_IDX_W:0] count[LMQ_DEPTH];
@@ -133,23 +136,44 @@ module kok_vlsu_ldq
   );
 
   // Lines without active bytes are never requested, so each slot keeps the
-  // position of its line within the micro-op.
+  // position of its line within the micro-op. Element requests keep their
+  // pieces instead, in a RAM read together with the line.
   logic [LINE_IDX_W-1:0] slot_line[LOAD_TAGS];
+  logic [LOAD_TAGS-1:0] slot_element;
+  piece_t [PIECES-1:0] merge_pieces;
 
   always_ff @(posedge clk) begin
     if (rsp_valid) slot_error[rsp_tag] <= rsp_error;
     for (int unsigned k = 0; k < UNIT_LINES_PER_CYCLE; k++) begin
-      if (line_valid[k] && !line_store) slot_line[line_tag[k]] <= line[k].index;
+      if (line_valid[k] && !line_store) begin
+        slot_line[line_tag[k]]    <= line[k].index;
+        slot_element[line_tag[k]] <= line[k].element;
+      end
     end
   end
+
+  kok_ram_1r1w #(
+      .WIDTH(PIECES * $bits(piece_t)),
+      .DEPTH(LOAD_TAGS)
+  ) u_pieces (
+      .clk    (clk),
+      .rd_en  (slot_rd_en),
+      .rd_addr(slot_rd_tag),
+      .rd_data(merge_pieces),
+      .wr_en  (line_valid[0] && !line_store && line[0].element),
+      .wr_addr(line_tag[0]),
+      .wr_data(line[0].pieces)
+  );
 
   // READ STAGE
   logic [LMQ_IDX_W-1:0] read_idx;
   logic read_entry;
-  logic read_all_arrived;
-  logic [LINE_COUNT_W-1:0] read_line;
+  logic read_arrived;
+  logic [REQ_COUNT_W-1:0] read_line;
   logic read_last;
-  logic read_pass;  // entry goes to write-back without reading
+  logic read_drop;  // tag of a squashed entry freed without reading
+  logic read_pass;  // image complete, entry goes to write-back
+  logic merge_element;
   logic w_free_next;
 
   logic merge_valid;
@@ -167,33 +191,24 @@ module kok_vlsu_ldq
   logic [1:0] w_needed;
   logic w_finish;
 
-  assign read_idx   = read_ptr[LMQ_IDX_W-1:0];
-  assign read_entry = (read_ptr != tail) && gen_done[read_idx];
-
-  always_comb begin
-    read_all_arrived = 1'b1;
-    for (int unsigned k = 0; k < UOP_LINES; k++) begin
-      if (LINE_COUNT_W'(k) < lines[read_idx]
-          && !arrived[first_tag[read_idx][LOAD_TAG_W-1:0]+LOAD_TAG_W'(k)]) begin
-        read_all_arrived = 1'b0;
-      end
-    end
-  end
+  // Lines are merged in tag order as they arrive, while the micro-op may
+  // still be generating, so a micro-op can make more requests than there
+  // are tags.
+  assign read_idx = read_ptr[LMQ_IDX_W-1:0];
+  assign read_entry = (read_ptr != tail);
+  assign slot_rd_tag = first_tag[read_idx][LOAD_TAG_W-1:0] + LOAD_TAG_W'(read_line);
+  assign read_arrived = read_entry && (read_line < lines[read_idx]) && arrived[slot_rd_tag];
 
   // The last line of an entry merges straight into the write-back stage,
   // so that stage must be free by the time the slot data returns.
   assign w_free_next = !w_valid || w_finish;
-  assign read_last = (read_line + 1'b1 == lines[read_idx]);
-  assign slot_rd_en = read_entry && read_all_arrived && !squashed[read_idx]
-      && (lines[read_idx] != '0) && (!read_last || (w_free_next && !merge_valid));
-  assign slot_rd_tag = first_tag[read_idx][LOAD_TAG_W-1:0] + LOAD_TAG_W'(read_line);
-  assign read_pass = read_entry && read_all_arrived && w_free_next && !merge_valid
-      && (squashed[read_idx] || lines[read_idx] == '0);
-
-  always_comb begin
-    tags_freed = '0;
-    if ((slot_rd_en && read_last) || read_pass) tags_freed = lines[read_idx];
-  end
+  assign read_last = gen_done[read_idx] && (read_line + 1'b1 == lines[read_idx]);
+  assign slot_rd_en = read_arrived && !squashed[read_idx]
+      && (!read_last || (w_free_next && !merge_valid));
+  assign read_drop = read_arrived && squashed[read_idx];
+  assign read_pass = read_entry && gen_done[read_idx] && (read_line == lines[read_idx])
+      && w_free_next && !merge_valid;
+  assign tags_freed = LINE_COUNT_W'(slot_rd_en || read_drop);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -201,18 +216,46 @@ module kok_vlsu_ldq
       merge_valid <= 1'b0;
     end else begin
       merge_valid <= slot_rd_en;
-      if (slot_rd_en) read_line <= read_last ? '0 : read_line + 1'b1;
+      if (slot_rd_en || read_drop) read_line <= read_line + 1'b1;
+      if ((slot_rd_en && read_last) || read_pass) read_line <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (slot_rd_en) begin
-      merge_last  <= read_last;
-      merge_error <= slot_error[slot_rd_tag];
-      merge_line  <= slot_line[slot_rd_tag];
-      merge_idx   <= read_idx;
+      merge_last    <= read_last;
+      merge_error   <= slot_error[slot_rd_tag];
+      merge_line    <= slot_line[slot_rd_tag];
+      merge_element <= slot_element[slot_rd_tag];
+      merge_idx     <= read_idx;
     end
   end
+
+  // ELEMENT PLACEMENT
+  // Each piece is cut out of the line as eight bytes and placed at its
+  // register offset.
+  function automatic logic [8*VLENB-1:0] place_pieces(logic [8*VLENB-1:0] old,
+                                                      logic [LINE_BITS-1:0] data,
+                                                      piece_t [PIECES-1:0] pieces, logic error);
+    logic [8*VLENB-1:0] result;
+    logic [63:0] cut[PIECES];
+    result = old;
+    for (int unsigned p = 0; p < PIECES; p++) begin
+      cut[p] = error ? '0 : 64'({data, data} >> (8 * pieces[p].line_offset));
+    end
+    for (int unsigned j = 0; j < VLENB; j++) begin
+      for (int unsigned p = 0; p < PIECES; p++) begin
+        logic [REG_OFFSET_W:0] distance;
+        distance = (REG_OFFSET_W + 1)'(j) - (REG_OFFSET_W + 1)'(pieces[p].reg_offset);
+        if (pieces[p].valid && in_piece(
+                (REG_OFFSET_W + 1)'(j), (REG_OFFSET_W + 1)'(pieces[p].reg_offset), pieces[p].length
+            )) begin
+          result[8*j+:8] = cut[p][8*distance[2:0]+:8];
+        end
+      end
+    end
+    return result;
+  endfunction
 
   // ROTATION
   logic [LINE_OFFSET_W-1:0] merge_offset;
@@ -225,11 +268,12 @@ module kok_vlsu_ldq
     rotated = merge_error ? '0 : LINE_BITS'({slot_rd_data, slot_rd_data} >> (8 * merge_offset));
     merged  = image;
     for (int unsigned j = 0; j < VLENB; j++) begin
-      if (((LINE_OFFSET_W + 2)'(merge_offset) + (LINE_OFFSET_W + 2)'(j)) >> LINE_OFFSET_W
-          == (LINE_OFFSET_W + 2)'(merge_line)) begin
+      if (!merge_element && ((LINE_OFFSET_W + 2)'(merge_offset) + (LINE_OFFSET_W + 2)'(j))
+          >> LINE_OFFSET_W == (LINE_OFFSET_W + 2)'(merge_line)) begin
         merged[8*j+:8] = rotated[8*(j%LINE_BYTES)+:8];
       end
     end
+    if (merge_element) merged = place_pieces(image, slot_rd_data, merge_pieces, merge_error);
   end
 
   always_ff @(posedge clk) begin
@@ -277,8 +321,13 @@ module kok_vlsu_ldq
       w_image  <= merged;
       w_needed <= {|beat_strobes(bytes[merge_idx], 1'b1), |beat_strobes(bytes[merge_idx], 1'b0)};
     end else if (read_pass) begin
-      w_idx    <= read_idx;
-      w_needed <= '0;
+      w_idx <= read_idx;
+      w_image <= image;
+      w_needed <= squashed[read_idx] ? '0 : {|beat_strobes(
+          bytes[read_idx], 1'b1
+      ), |beat_strobes(
+          bytes[read_idx], 1'b0
+      )};
     end
   end
 
@@ -460,21 +509,19 @@ module kok_vlsu_ldq
       pdst[tail_idx]        <= start.pdst;
       pold[tail_idx]        <= start.pold;
       rob_idx[tail_idx]     <= start.rob_idx;
+      offset[tail_idx]      <= start.offset;
       first_tag[tail_idx]   <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
       report_flag[tail_idx] <= 1'b0;
     end
+    if (start_valid && !start.store) lines[tail_idx] <= '0;
+    if (!gen_done[last_idx]) lines[last_idx] <= lines[last_idx] + REQ_COUNT_W'(tags_taken);
     if (end_valid && !end_info.store) begin
       bytes[last_idx]       <= end_info.bytes;
-      offset[last_idx]      <= end_info.offset;
-      lines[last_idx]       <= end_info.lines;
       report_flag[last_idx] <= end_info.report;
       count[last_idx]       <= end_info.count;
     end
     // an entry squashed in generation keeps the tags it already took
-    if (squash && tail != commit_next && !gen_done[last_idx]) begin
-      lines[last_idx] <= LINE_COUNT_W'(tag_tail_ptr - first_tag[last_idx]);
-      bytes[last_idx] <= '0;
-    end
+    if (squash && tail != commit_next && !gen_done[last_idx]) bytes[last_idx] <= '0;
   end
 
   // BUSY REGISTERS

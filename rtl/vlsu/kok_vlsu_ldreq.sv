@@ -57,6 +57,7 @@ module kok_vlsu_ldreq
   logic [SQ_PTR_W-1:0] wait_store[LOAD_TAGS];
   logic [LINE_ADDR_W-1:0] request_line[LOAD_TAGS];
   logic [LINE_WORDS-1:0] request_touch[LOAD_TAGS];
+  logic [LOAD_TAGS-1:0] request_indexed;
   logic squash_q;
 
   assign tag_tail = tail[LOAD_TAG_W-1:0];
@@ -83,7 +84,7 @@ module kok_vlsu_ldreq
       && !(wait_valid[send_tag] && store_outstanding);
   assign ld_line = request_line[send_tag];
   assign ld_tag = send_tag;
-  assign ld_indexed = 1'b0;
+  assign ld_indexed = request_indexed[send_tag];
   assign ld_touch = request_touch[send_tag];
   assign send_fire = ld_valid && ld_ready;
   assign send_skip = !squash_q && (send_ptr != tail) && arrived[send_tag] && !requested[send_tag];
@@ -161,7 +162,8 @@ module kok_vlsu_ldreq
     for (int unsigned k = 0; k < K; k++) begin
       if (line_valid[k] && !line_store) begin
         request_line[line_tag[k]] <= line[k].line;
-        wait_store[line_tag[k]]   <= probe_store[k];
+        wait_store[line_tag[k]] <= probe_store[k];
+        request_indexed[line_tag[k]] <= line[k].indexed;
         for (int unsigned w = 0; w < LINE_WORDS; w++) begin
           request_touch[line_tag[k]][w] <= |line[k].bytes[4*w+:4];
         end

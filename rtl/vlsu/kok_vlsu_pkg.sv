@@ -19,40 +19,57 @@ package kok_vlsu_pkg;
   localparam int unsigned TAG_PTR_W = LOAD_TAG_W + 1;
   localparam int unsigned FILTER_IDX_W = $clog2(STORE_FILTER);
   localparam int unsigned COMMIT_RING = ROB_ENTRIES;
+  localparam int unsigned REQ_COUNT_W = $clog2(VLENB + 1);  // line requests of one micro-op
+  localparam int unsigned REG_OFFSET_W = $clog2(VLENB);
+  localparam int unsigned LINE_VA_W = XLEN - LINE_OFFSET_W;
+  localparam int unsigned PIECES = 4;  // element parts coalesced into one line request
+  localparam int unsigned INDEX_BUFFERS = 2;  // index registers fetched ahead
 
   // VRF READ CLIENTS
-  typedef enum logic [1:0] {
-    READ_NONE  = 2'd0,
-    READ_MASK  = 2'd1,
-    READ_COPY  = 2'd2,
-    READ_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    READ_NONE  = 3'd0,
+    READ_MASK  = 3'd1,
+    READ_COPY  = 3'd2,
+    READ_DRAIN = 3'd3,
+    READ_INDEX = 3'd4
   } read_client_e;
 
   // RECORDS
+  // part of one element within a line request
+  typedef struct packed {
+    logic                     valid;
+    logic [REG_OFFSET_W-1:0]  reg_offset;   // first register byte
+    logic [LINE_OFFSET_W-1:0] line_offset;  // first line byte
+    logic [2:0]               length;       // bytes minus one
+  } piece_t;
+
   // one translated line of the micro-op in generation
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
-    logic [LINE_BYTES-1:0]  bytes;  // active bytes, line order
-    logic [LINE_IDX_W-1:0]  index;  // line within the micro-op
+    logic [LINE_BYTES-1:0]  bytes;    // active bytes, line order
+    logic [LINE_IDX_W-1:0]  index;    // line within the micro-op, unit-stride
+    logic                   element;  // strided or indexed, bytes placed by pieces
+    logic                   indexed;
+    piece_t [PIECES-1:0]    pieces;
   } gen_line_t;
 
   // micro-op entering generation
   typedef struct packed {
-    logic                 store;
-    logic [PREG_W-1:0]    pdst;
-    logic [PREG_W-1:0]    pold;
-    logic [PREG_W-1:0]    pdata;
-    logic [ROB_IDX_W-1:0] rob_idx;
+    logic                     store;
+    logic [PREG_W-1:0]        pdst;
+    logic [PREG_W-1:0]        pold;
+    logic [PREG_W-1:0]        pdata;
+    logic [ROB_IDX_W-1:0]     rob_idx;
+    logic [LINE_OFFSET_W-1:0] offset;   // line offset of register byte 0, zero for elements
   } gen_start_t;
 
   // micro-op leaving generation
   typedef struct packed {
-    logic                     store;
-    logic [VLENB-1:0]         bytes;   // register bytes to take from memory
-    logic [LINE_OFFSET_W-1:0] offset;  // line offset of register byte 0
-    logic [LINE_COUNT_W-1:0]  lines;   // line requests made
-    logic                     report;  // last micro-op of a stopped load
-    logic [UOP_IDX_W:0]       count;   // micro-ops of the instruction
+    logic                   store;
+    logic [VLENB-1:0]       bytes;   // register bytes to take from memory
+    logic [REQ_COUNT_W-1:0] lines;   // line requests made
+    logic                   report;  // last micro-op of a stopped load
+    logic [UOP_IDX_W:0]     count;   // micro-ops of the instruction
   } gen_end_t;
 
   typedef struct packed {
@@ -78,6 +95,14 @@ package kok_vlsu_pkg;
       data[64*l+:64] = image[8*(LANE_REG_BYTES*l+8*beat)+:64];
     end
     return data;
+  endfunction
+
+  // bytes [offset, offset + length] of a piece
+  function automatic logic in_piece(logic [REG_OFFSET_W:0] position, logic [REG_OFFSET_W:0] offset,
+                                    logic [2:0] length);
+    logic [REG_OFFSET_W:0] distance;
+    distance = position - offset;
+    return (position >= offset) && (distance <= (REG_OFFSET_W + 1)'(length));
   endfunction
 
   // ring distance with wrap bit, (a - b) modulo twice the depth

@@ -17,7 +17,10 @@ module kok_vlsu_stq
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          sq_taken,
     input  logic                          line_valid,
+    // the index flag belongs to load requests
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gen_line_t                     line,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          line_store,
     output logic                          room,
     output logic                          sq_free,
@@ -70,7 +73,7 @@ module kok_vlsu_stq
   logic [SMQ_DEPTH-1:0] gen_done;
   logic [PREG_W-1:0] pdata[SMQ_DEPTH];
   logic [SQ_PTR_W-1:0] first_sq[SMQ_DEPTH];
-  logic [LINE_COUNT_W-1:0] lines[SMQ_DEPTH];
+  logic [REQ_COUNT_W-1:0] lines[SMQ_DEPTH];
   logic [VLENB-1:0] bytes[SMQ_DEPTH];
   logic [LINE_OFFSET_W-1:0] offset[SMQ_DEPTH];
   logic [TAG_PTR_W-1:0] load_mark[SMQ_DEPTH];  // load tags taken before this store
@@ -94,6 +97,8 @@ module kok_vlsu_stq
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
     logic [LINE_IDX_W-1:0]  index;
+    logic                   element;
+    piece_t [PIECES-1:0]    pieces;
   } sq_entry_t;
 
   sq_entry_t sq_rd_data;
@@ -106,6 +111,8 @@ module kok_vlsu_stq
   assign push = line_valid && line_store && !squash;
   assign sq_wr_data.line = line.line;
   assign sq_wr_data.index = line.index;
+  assign sq_wr_data.element = line.element;
+  assign sq_wr_data.pieces = line.pieces;
   assign sq_free = (sq_tail - sq_retire) < SQ_PTR_W'(STORE_QUEUE);
   assign retire_ptr = sq_retire;
   assign tail_ptr = sq_tail;
@@ -199,7 +206,7 @@ module kok_vlsu_stq
   logic [SMQ_IDX_W-1:0] s_idx;
   logic [8*SPAN_BYTES-1:0] s_data;
   logic [SPAN_BYTES-1:0] s_strb;
-  logic [LINE_COUNT_W-1:0] s_left;  // address entries not yet read
+  logic [REQ_COUNT_W-1:0] s_left;  // address entries not yet read
   logic s_entry_valid;  // sq_rd_data holds the current entry
   logic s_order_ok;
   logic [LINE_BYTES-1:0] s_line_strb;
@@ -259,12 +266,44 @@ module kok_vlsu_stq
     end
   end
 
+  // ELEMENT WRITES
+  // Element micro-ops keep the register image unshifted. Each piece takes
+  // eight register bytes from its offset, and a later piece overwrites an
+  // earlier one, so repeated indices keep element order.
+  logic [ LINE_BITS-1:0] element_data;
+  logic [LINE_BYTES-1:0] element_strb;
+
+  always_comb begin
+    logic [63:0] cut [PIECES];
+    logic [ 7:0] keep[PIECES];
+    element_data = '0;
+    element_strb = '0;
+    for (int unsigned p = 0; p < PIECES; p++) begin
+      cut[p]  = 64'(s_data >> (8 * sq_rd_data.pieces[p].reg_offset));
+      keep[p] = 8'(s_strb >> sq_rd_data.pieces[p].reg_offset);
+    end
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      for (int unsigned p = 0; p < PIECES; p++) begin
+        logic [LINE_OFFSET_W:0] distance;
+        distance = (LINE_OFFSET_W + 1)'(b) - (LINE_OFFSET_W + 1)'(sq_rd_data.pieces[p].line_offset);
+        if (sq_rd_data.pieces[p].valid && b >= sq_rd_data.pieces[p].line_offset
+            && distance <= (LINE_OFFSET_W + 1)'(sq_rd_data.pieces[p].length)
+            && keep[p][distance[2:0]]) begin
+          element_data[8*b+:8] = cut[p][8*distance[2:0]+:8];
+          element_strb[b] = 1'b1;
+        end
+      end
+    end
+  end
+
   // SEND
   assign s_order_ok = (tag_tail_ptr - load_send_ptr) <= (tag_tail_ptr - load_mark[s_idx]);
-  assign s_line_strb = s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
+  assign s_line_strb = sq_rd_data.element ? element_strb
+      : s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
   assign st_valid = !rst && s_valid && s_entry_valid && s_order_ok && (s_line_strb != '0);
   assign st_line = sq_rd_data.line;
-  assign st_data = s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
+  assign st_data = sq_rd_data.element ? element_data
+      : s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
   assign st_strb = s_line_strb;
   assign s_skip = s_valid && s_entry_valid && (s_line_strb == '0);
   assign s_fire = st_valid && st_ready;
@@ -361,13 +400,13 @@ module kok_vlsu_stq
   always_ff @(posedge clk) begin
     if (start_valid && start.store) begin
       pdata[tail_idx]     <= start.pdata;
+      offset[tail_idx]    <= start.offset;
       first_sq[tail_idx]  <= sq_tail + SQ_PTR_W'(sq_taken);
       load_mark[tail_idx] <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
     end
     if (end_valid && end_info.store) begin
-      lines[last_idx]  <= end_info.lines;
-      bytes[last_idx]  <= end_info.bytes;
-      offset[last_idx] <= end_info.offset;
+      lines[last_idx] <= end_info.lines;
+      bytes[last_idx] <= end_info.bytes;
     end
   end
 

@@ -149,6 +149,11 @@ module kok_vlsu_tb;
     int id;
     bit store;
     bit fof;
+    mop_e mop;
+    longint stride;
+    int index_eew_log;
+    longint unsigned index[];  // byte offset of every element, indexed accesses
+    int index_regs[$];
     int eew_log;
     int uops;
     int vl;
@@ -195,6 +200,34 @@ module kok_vlsu_tb;
     return REGB >> insn.eew_log;
   endfunction
 
+  function automatic bit is_indexed(insn_c insn);
+    return insn.mop == MOP_INDEX_UNORD || insn.mop == MOP_INDEX_ORD;
+  endfunction
+
+  // virtual address of element e
+  function automatic longint unsigned element_address(insn_c insn, int e);
+    case (insn.mop)
+      MOP_STRIDE: return insn.base + longint'(e) * insn.stride;
+      MOP_INDEX_UNORD, MOP_INDEX_ORD: return insn.base + insn.index[e];
+      default: return insn.base + longint'(e << insn.eew_log);
+    endcase
+  endfunction
+
+  // index registers of the instruction, and those of micro-op k
+  function automatic int index_reg_count(insn_c insn);
+    int bytes;
+    bytes = insn.uops * elements_per_reg(insn) << insn.index_eew_log;
+    return (bytes + REGB - 1) / REGB;
+  endfunction
+
+  function automatic int index_first_reg(insn_c insn, int k);
+    return (k * elements_per_reg(insn) << insn.index_eew_log) / REGB;
+  endfunction
+
+  function automatic int index_last_reg(insn_c insn, int k);
+    return (((k + 1) * elements_per_reg(insn) << insn.index_eew_log) - 1) / REGB;
+  endfunction
+
   function automatic bit element_active(insn_c insn, int e);
     if (e < insn.vstart || e >= insn.vl) return 0;
     if (insn.masked && !insn.v0[e/8][e%8]) return 0;
@@ -213,7 +246,7 @@ module kok_vlsu_tb;
       if (!element_active(insn, e)) continue;
       for (int b = 0; b < bytes; b++) begin
         longint unsigned va;
-        va = insn.base + longint'(e * bytes + b);
+        va = element_address(insn, e) + longint'(b);
         cause = translate(va, insn.store, pa);
         if (cause != 0) begin
           insn.stopped = 1;
@@ -305,6 +338,38 @@ module kok_vlsu_tb;
   } write_t;
 
   write_t expected_writes[$];
+
+  // Every committed store byte, in program and element order, per physical
+  // address. A write must carry a value at or after the last one matched,
+  // so a byte is never written out of element order, while writes that a
+  // later element overwrites may be merged away.
+  byte unsigned byte_values[longint unsigned][$];
+  int byte_matched[longint unsigned];
+  int ld_requests;
+  int st_writes;
+  int indexed_requests;
+  bit any_indexed;
+
+  function automatic void check_write_byte(longint unsigned pa, byte unsigned value);
+    int found;
+    if (!byte_values.exists(pa)) begin
+      fail($sformatf("write to byte %0h that no committed store covers", pa));
+      return;
+    end
+    found = -1;
+    for (int i = byte_matched[pa]; i < byte_values[pa].size(); i++) begin
+      if (byte_values[pa][i] == value) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("byte %0h written with %02h, out of element order or never stored", pa, value
+           ));
+    end else begin
+      byte_matched[pa] = found + 1;
+    end
+  endfunction
 
   // MMU MODEL STATE
   bit mmu_outstanding;
@@ -415,7 +480,9 @@ module kok_vlsu_tb;
       line = lbuf.ld_line;
       if (tag_busy[lbuf.ld_tag])
         fail($sformatf("load tag %0d reused before its response", lbuf.ld_tag));
-      if (lbuf.ld_indexed) fail("unit-stride request marked indexed");
+      if (lbuf.ld_indexed && !any_indexed) fail("request marked indexed with no indexed load");
+      ld_requests++;
+      if (lbuf.ld_indexed) indexed_requests++;
       tag_busy[lbuf.ld_tag] = 1;
       tag_line_sent[lbuf.ld_tag] = line;
       r.tag = lbuf.ld_tag;
@@ -447,9 +514,15 @@ module kok_vlsu_tb;
       write_t w;
       longint unsigned line;
       line = lbuf.st_line;
-      if (expected_writes.size() == 0) begin
+      st_writes++;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (lbuf.st_strb[b])
+          check_write_byte(line * LINE_BYTES + longint'(b), lbuf.st_data[8*b+:8]);
+      end
+      // strided and indexed writes are checked byte by byte alone
+      if (!dut.u_stq.sq_rd_data.element && expected_writes.size() == 0) begin
         fail($sformatf("store write to line %0h not expected", line));
-      end else begin
+      end else if (!dut.u_stq.sq_rd_data.element) begin
         w = expected_writes.pop_front();
         if (w.line != line || w.strb != lbuf.st_strb) begin
           fail($sformatf(
@@ -608,6 +681,7 @@ module kok_vlsu_tb;
     if (hold_dispatch && insn != hold_insn) return;
     need = insn.store ? 1 : 2;
     if (next_uop == 0 && insn.masked) need++;
+    if (next_uop == 0 && is_indexed(insn)) need += index_reg_count(insn);
     if (free_count() < need) return;
 
     if (next_uop == 0) begin
@@ -619,6 +693,24 @@ module kok_vlsu_tb;
         insn.mask_reg = take_reg();
         fill_reg(insn.mask_reg, $urandom_range(6));
         for (int j = 0; j < REGB; j++) vrf_bytes[insn.mask_reg][j] = insn.v0[j];
+      end
+      insn.index_regs.delete();
+      if (is_indexed(insn)) begin
+        int ib;
+        ib = 1 << insn.index_eew_log;
+        for (int r = 0; r < index_reg_count(insn); r++) begin
+          int p;
+          p = take_reg();
+          fill_reg(p, $urandom_range(8));
+          insn.index_regs.push_back(p);
+        end
+        for (int e = 0; e < insn.uops * elements_per_reg(insn); e++) begin
+          for (int b = 0; b < ib; b++) begin
+            int position;
+            position = e * ib + b;
+            vrf_bytes[insn.index_regs[position/REGB]][position%REGB] = insn.index[e][8*b+:8];
+          end
+        end
       end
       if (insn.fof) begin
         hold_dispatch = 1;
@@ -666,8 +758,21 @@ module kok_vlsu_tb;
     n_uop.uop.vstart = VL_W'(insn.vstart);
     n_uop.uop.elem_base = VL_W'(next_uop * elements_per_reg(insn));
     n_uop.uop.scalar = insn.base;
+    n_uop.uop.scalar2 = insn.stride;
     n_uop.uop.store = insn.store;
-    n_uop.uop.mop = MOP_UNIT;
+    n_uop.uop.mop = insn.mop;
+    n_uop.uop.src_eew = sew_e'(insn.index_eew_log);
+    if (is_indexed(insn)) begin
+      int first;
+      first = index_first_reg(insn, next_uop);
+      n_uop.uop.src1_valid = 1'b1;
+      n_uop.uop.group_valid = 1'b1;
+      n_uop.uop.group_count = (UOP_IDX_W + 1)'(index_last_reg(insn, next_uop) - first + 1);
+      for (int r = 0; r <= index_last_reg(insn, next_uop) - first; r++) begin
+        n_uop.pgroup_valid[r] = 1'b1;
+        n_uop.pgroup[r] = PREG_W'(insn.index_regs[first+r]);
+      end
+    end
     n_uop.uop.umop = insn.fof ? UMOP_FOF : UMOP_NORMAL;
     n_uop.pdst = PREG_W'(u.pdst < 0 ? 0 : u.pdst);
     n_uop.pold = PREG_W'(u.pold < 0 ? 0 : u.pold);
@@ -792,6 +897,7 @@ module kok_vlsu_tb;
       check_load(u);
       if (u.insn.committed == u.insn.uops) begin
         release_reg(u.insn.mask_reg);
+        foreach (u.insn.index_regs[r]) release_reg(u.insn.index_regs[r]);
         if (u.insn.stopped && u.insn.trim) trims++;
         if (u.insn.stopped && !u.insn.trim) begin
           traps++;
@@ -822,10 +928,22 @@ module kok_vlsu_tb;
         longint unsigned pa;
         e = u.k * per_reg + j / bytes;
         if (e < limit && element_active(insn, e)) begin
-          void'(translate(insn.base + longint'(u.k * REGB + j), 0, pa));
+          void'(translate(element_address(insn, e) + longint'(j % bytes), 0, pa));
           u.expect_data[j] = bad_lines.exists(pa / LINE_BYTES) ? 8'h00 : read_ref(pa);
         end else begin
           u.expect_data[j] = u.old_data[j];
+        end
+      end
+    end else if (insn.mop != MOP_UNIT) begin
+      for (int e = u.k * per_reg; e < (u.k + 1) * per_reg; e++) begin
+        if (!(e < limit && element_active(insn, e))) continue;
+        for (int b = 0; b < bytes; b++) begin
+          longint unsigned pa;
+          byte unsigned value;
+          void'(translate(element_address(insn, e) + longint'(b), 1, pa));
+          value = u.src_data[(e-u.k*per_reg)*bytes+b];
+          ref_memory[pa] = value;
+          byte_values[pa].push_back(value);
         end
       end
     end else begin
@@ -842,6 +960,7 @@ module kok_vlsu_tb;
         if (!(e < limit && element_active(insn, e))) continue;
         void'(translate(va, 1, pa));
         ref_memory[pa] = u.src_data[j];
+        byte_values[pa].push_back(u.src_data[j]);
         if (open && (va / LINE_BYTES) != va_line) begin
           expected_writes.push_back(w);
           open = 0;
@@ -920,7 +1039,10 @@ module kok_vlsu_tb;
         reg_owner[u.pdst] = null;
         release_reg(u.pdst);
       end
-      if (u.k == 0) release_reg(u.insn.mask_reg);
+      if (u.k == 0) begin
+        release_reg(u.insn.mask_reg);
+        foreach (u.insn.index_regs[r]) release_reg(u.insn.index_regs[r]);
+      end
     end
     rob_list.delete();
     uop_presented = 0;
@@ -943,6 +1065,12 @@ module kok_vlsu_tb;
     bad_lines.delete();
     memory.delete();
     ref_memory.delete();
+    byte_values.delete();
+    byte_matched.delete();
+    ld_requests = 0;
+    st_writes = 0;
+    indexed_requests = 0;
+    any_indexed = 0;
     for (int p = 0; p < PHYS_REGS; p++) begin
       reg_free[p] = 1;
       reg_pending_free[p] = 0;
@@ -1044,8 +1172,41 @@ module kok_vlsu_tb;
     insn.masked = masked;
     insn.base = base;
     insn.fof = fof && !store;
+    insn.mop = MOP_UNIT;
+    insn.stride = 0;
+    insn.index_eew_log = 0;
     for (int j = 0; j < REGB; j++) insn.v0[j] = masked ? 8'($urandom) : 8'hff;
     insns.push_back(insn);
+    return insn;
+  endfunction
+
+  function automatic insn_c make_strided(bit store, int eew_log, int uops, int vl, bit masked,
+                                         longint unsigned base, longint stride);
+    insn_c insn;
+    insn = make_insn(store, eew_log, uops, vl, 0, masked, base, 0);
+    insn.mop = MOP_STRIDE;
+    insn.stride = stride;
+    return insn;
+  endfunction
+
+  // indices are byte offsets from the base, truncated to the index EEW
+  function automatic insn_c make_indexed(bit store, bit ordered, int eew_log, int index_eew_log,
+                                         int uops, int vl, bit masked, longint unsigned base,
+                                         longint unsigned targets[$]);
+    insn_c insn;
+    int total;
+    insn = make_insn(store, eew_log, uops, vl, 0, masked, base, 0);
+    insn.mop = ordered ? MOP_INDEX_ORD : MOP_INDEX_UNORD;
+    insn.index_eew_log = index_eew_log;
+    total = uops * elements_per_reg(insn);
+    insn.index = new[total];
+    for (int e = 0; e < total; e++) begin
+      longint unsigned offset;
+      offset = (e < targets.size()) ? targets[e] - base : longint'($urandom_range(255));
+      if (index_eew_log < 3) offset = offset & ((64'd1 << (8 << index_eew_log)) - 1);
+      insn.index[e] = offset;
+    end
+    any_indexed = 1;
     return insn;
   endfunction
 
@@ -1335,6 +1496,235 @@ module kok_vlsu_tb;
     run_test("vl_vstart_mask_edges");
   endtask
 
+  // STRIDED AND INDEXED TESTS
+  function automatic void random_targets(ref longint unsigned targets[$], input int count,
+                                         input longint unsigned region, input longint unsigned size,
+                                         input int eew_log, input bit misaligned);
+    targets.delete();
+    for (int e = 0; e < count; e++) begin
+      longint unsigned offset;
+      offset = {$urandom, $urandom} % (size - 8);
+      if (!misaligned || $urandom_range(3) != 0) offset = offset & ~((64'd1 << eew_log) - 1);
+      targets.push_back(region + offset);
+    end
+  endfunction
+
+  task automatic test_strided();
+    longint unsigned middle;
+    reset_model();
+    map_pages(0);
+    middle = SMALL_BASE + 8 * PAGE;
+    for (int eew_log = 0; eew_log < 4; eew_log++) begin
+      int per_reg;
+      int eb;
+      per_reg = REGB >> eew_log;
+      eb = 1 << eew_log;
+      // negative stride, written then read back
+      void'(make_strided(1, eew_log, 2, 2 * per_reg, 0, middle + 64'h40, -longint'(3 * eb)));
+      void'(make_strided(0, eew_log, 2, 2 * per_reg, 0, middle + 64'h40, -longint'(3 * eb)));
+      // zero stride, every element on one address
+      void'(make_strided(1, eew_log, 1, per_reg, 0, middle + 64'h200, 0));
+      void'(make_strided(0, eew_log, 1, per_reg, 1, middle + 64'h200, 0));
+      // odd stride from a misaligned base, elements across lines
+      void'(make_strided(1, eew_log, 1, per_reg, 1, middle + 64'h33d, longint'(eb + 5)));
+      void'(make_strided(0, eew_log, 2, 2 * per_reg - 3, 0, middle + 64'h33d, longint'(eb + 5)));
+      // stride past a page, 2M pages
+      void'(make_strided(1, eew_log, 1, per_reg, 0, BIG_BASE + 64'h3ffd, longint'(PAGE + 64'd7)));
+      void'(make_strided(0, eew_log, 1, per_reg, 0, BIG_BASE + 64'h3ffd, longint'(PAGE + 64'd7)));
+      // stride of one element equals unit-stride
+      void'(make_strided(0, eew_log, 4, 4 * per_reg, 1, middle + 64'h1000, longint'(eb)));
+    end
+    run_test("strided_negative_zero_odd");
+  endtask
+
+  task automatic test_gather_eew();
+    longint unsigned targets[$];
+    reset_model();
+    map_pages(0);
+    for (int index_eew_log = 0; index_eew_log < 4; index_eew_log++) begin
+      for (int eew_log = 0; eew_log < 4; eew_log++) begin
+        longint unsigned region;
+        longint unsigned size;
+        int uops;
+        int total;
+        // index EMUL of at most eight registers
+        uops  = (index_eew_log > eew_log) ? 1 : 2;
+        total = uops * (REGB >> eew_log);
+        case (index_eew_log)
+          0: begin
+            region = SMALL_BASE + 5 * PAGE;
+            size   = 256;
+          end
+          1: begin
+            region = SMALL_BASE;
+            size   = SMALL_PAGES * PAGE;
+          end
+          default: begin
+            region = BIG_BASE;
+            size   = BIG_PAGES * BIG_PAGE;
+          end
+        endcase
+        random_targets(targets, total, region, size, eew_log, 1);
+        void'(make_indexed(
+            1, index_eew_log[0], eew_log, index_eew_log, uops, total, 0, region, targets
+        ));
+        void'(make_indexed(0, 0, eew_log, index_eew_log, uops, total, 1, region, targets));
+        random_targets(targets, total, region, size, eew_log, 1);
+        void'(make_indexed(0, 1, eew_log, index_eew_log, uops, total - 1, 0, region, targets));
+      end
+    end
+    run_test("gather_scatter_index_eew");
+    require(indexed_requests > 0, "no request was marked indexed");
+  endtask
+
+  task automatic test_index_emul8();
+    longint unsigned targets[$];
+    longint unsigned middle;
+    reset_model();
+    map_pages(0);
+    middle = BIG_BASE + BIG_PAGE;
+    // indices below the base wrap around at 64 bits
+    random_targets(targets, REGB, BIG_BASE, BIG_PAGES * BIG_PAGE, 0, 0);
+    void'(make_indexed(1, 1, 0, 3, 1, REGB, 0, middle, targets));
+    void'(make_indexed(0, 0, 0, 3, 1, REGB, 1, middle, targets));
+    void'(make_indexed(0, 0, 0, 3, 1, REGB - 5, 0, middle, targets));
+    run_test("gather_lmul1_index_emul8");
+  endtask
+
+  task automatic test_masked_gather();
+    longint unsigned targets[$];
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    random_targets(targets, REGB, SMALL_BASE, SMALL_PAGES * PAGE, 2, 0);
+    insn = make_indexed(0, 0, 2, 2, 1, REGB / 4, 1, SMALL_BASE, targets);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    insn = make_indexed(0, 1, 3, 0, 4, REGB / 2, 1, SMALL_BASE, targets);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    insn = make_indexed(1, 1, 2, 1, 1, REGB / 4, 1, SMALL_BASE, targets);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    insn = make_strided(0, 1, 2, REGB, 1, SMALL_BASE + 64'h80, 64'd6);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    run_test("fully_masked_gather");
+    require(ld_requests == 0, "a fully masked access sent a load request");
+    require(st_writes == 0, "a fully masked access sent a store write");
+  endtask
+
+  task automatic test_scatter_duplicates();
+    longint unsigned targets[$];
+    longint unsigned line;
+    reset_model();
+    map_pages(0);
+    line = SMALL_BASE + 3 * PAGE + 64'h140;
+    targets.delete();
+    for (int e = 0; e < REGB; e++) begin
+      longint unsigned pick[6];
+      pick = '{line, line + 4, line, line + 8, line + 4, line + 60};
+      targets.push_back(pick[e%6]);
+    end
+    for (int eew_log = 0; eew_log < 3; eew_log++) begin
+      void'(make_indexed(1, 1, eew_log, 0, 1, REGB >> eew_log, 0, line, targets));
+      void'(make_indexed(0, 0, eew_log, 0, 1, REGB >> eew_log, 0, line, targets));
+      void'(make_indexed(1, 0, eew_log, 1, 1, REGB >> eew_log, 1, line, targets));
+      void'(make_indexed(0, 1, eew_log, 1, 1, REGB >> eew_log, 0, line, targets));
+    end
+    run_test("ordered_scatter_duplicates_in_line");
+    require(st_writes > 0, "no scatter write was sent");
+  endtask
+
+  task automatic test_element_faults();
+    longint unsigned hole;
+    longint unsigned targets[$];
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    hole = SMALL_BASE + 6 * PAGE;
+    small_pages.delete(hole >> 12);
+    small_pages[(hole>>12)+2].access_fault = 1;
+    // strided element 3 split across the page into the hole
+    void'(make_strided(0, 2, 1, REGB / 4, 0, hole - 3 * 40 - 2, 40));
+    void'(make_strided(1, 3, 1, REGB / 8, 0, hole - 2 * 72 - 4, 72));
+    // negative stride walking into the hole
+    void'(make_strided(0, 1, 2, REGB, 1, hole + PAGE + 64'h20, -longint'(PAGE / 4)));
+    // gather element 5 in the hole, then in the access-fault page
+    random_targets(targets, REGB, SMALL_BASE, 4 * PAGE, 3, 0);
+    targets[5] = hole + 64'h18;
+    void'(make_indexed(0, 0, 3, 1, 2, REGB / 4, 0, SMALL_BASE, targets));
+    targets[5] = hole + 2 * PAGE + 64'h18;
+    void'(make_indexed(1, 1, 3, 1, 2, REGB / 4, 0, SMALL_BASE, targets));
+    // a masked-off element in the hole does not fault
+    targets[5] = hole + 64'h20;
+    insn = make_indexed(0, 1, 3, 2, 1, REGB / 8, 1, SMALL_BASE, targets);
+    insn.v0[0] = 8'hdf;
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, SMALL_BASE, 0));
+    run_test("strided_indexed_faults");
+    require(traps >= 5, "element fault cases did not all occur");
+  endtask
+
+  function automatic void random_element_program(int count);
+    for (int i = 0; i < count; i++) begin
+      int eew_log, uops, vlmax, vl, kind;
+      bit store, masked;
+      eew_log = $urandom_range(3);
+      uops = 1 << $urandom_range(2);
+      vlmax = uops * (REGB >> eew_log);
+      vl = ($urandom_range(2) == 0) ? $urandom_range(vlmax) : vlmax;
+      store = 1'($urandom_range(1));
+      masked = $urandom_range(2) == 0;
+      kind = $urandom_range(3);
+      if (kind == 0) begin
+        void'(make_insn(store, eew_log, uops, vl, 0, masked, random_base(eew_log, vlmax << eew_log),
+                        0));
+      end else if (kind == 1) begin
+        longint stride;
+        case ($urandom_range(
+            4
+        ))
+          0: stride = 0;
+          1: stride = -longint'(1 << eew_log);
+          2: stride = longint'($urandom_range(300)) - 150;
+          3: stride = longint'(PAGE) + longint'($urandom_range(16));
+          default: stride = longint'($urandom_range(64));
+        endcase
+        void'(make_strided(
+            store,
+            eew_log,
+            uops,
+            vl,
+            masked,
+            SMALL_BASE + 7 * PAGE + longint'($urandom_range(
+                PAGE
+            )),
+            stride
+        ));
+      end else begin
+        longint unsigned targets[$];
+        int index_eew_log;
+        index_eew_log = $urandom_range(3);
+        if ((uops << index_eew_log >> eew_log) > 8) index_eew_log = eew_log;
+        if (index_eew_log == 0) begin
+          random_targets(targets, vlmax, SMALL_BASE + 2 * PAGE, 256, eew_log, 1);
+          void'(make_indexed(
+              store, kind[0], eew_log, 0, uops, vl, masked, SMALL_BASE + 2 * PAGE, targets
+          ));
+        end else begin
+          random_targets(targets, vlmax, SMALL_BASE, SMALL_PAGES * PAGE, eew_log, 1);
+          void'(make_indexed(
+              store, kind[0], eew_log, index_eew_log, uops, vl, masked, SMALL_BASE, targets
+          ));
+        end
+      end
+    end
+  endfunction
+
+  task automatic test_random_elements(int count, int fault_pages, int ready, string name);
+    reset_model();
+    map_pages(fault_pages);
+    ready_percent = ready;
+    random_element_program(count);
+    run_test(name);
+  endtask
+
   task automatic test_random(int count, int fault_pages, int ready, string name);
     reset_model();
     map_pages(fault_pages);
@@ -1368,6 +1758,14 @@ module kok_vlsu_tb;
     test_random(200, 0, 90, "random_clean");
     test_random(200, 0, 40, "random_backpressure");
     test_random(300, 3, 75, "random_faults");
+    test_strided();
+    test_gather_eew();
+    test_index_emul8();
+    test_masked_gather();
+    test_scatter_duplicates();
+    test_element_faults();
+    test_random_elements(200, 0, 85, "random_elements");
+    test_random_elements(300, 3, 50, "random_elements_faults");
 
     $display("unit-vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-vlsu failed");
