@@ -199,7 +199,7 @@ module kok_vlsu_egen
     if (start_skip) start_active = '0;
     for (int unsigned i = 0; i < E; i++) begin
       start_multiple[i] = '0;
-      for (int unsigned b = 0; b < E_LOG; b++) begin
+      for (int unsigned b = 0; b <= E_LOG; b++) begin
         if (i[b]) start_multiple[i] = start_multiple[i] + (start_stride << b);
       end
     end
