@@ -519,7 +519,25 @@ An element is active when its index is at least ``vstart`` and below ``vl``, and
 Memory accesses
 ~~~~~~~~~~~~~~~
 
-Element *i* of a unit-stride access at EEW *e* is at virtual address ``rs1 + i*e/8``. Elements need not be aligned. An element that crosses a page boundary is split, and each part is translated and checked on its own. Masked-off elements and elements outside ``vstart`` to ``vl`` access no memory and cannot fault.
+Element *i* of an access at EEW *e* is at the following virtual address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Address of element *i*
+   * - Unit-stride, fault-only-first, whole-register
+     - ``rs1 + i*e/8``
+   * - Mask (``vlm.v``, ``vsm.v``)
+     - ``rs1 + i``, with EEW 8 and ``ceil(vl/8)`` elements
+   * - Strided
+     - ``rs1 + i*rs2``, with ``rs2`` signed, so zero and negative strides are allowed
+   * - Indexed, ordered or unordered
+     - ``rs1 + index[i]``, the index being element *i* of ``vs2`` at the index EEW, zero-extended to 64 bits
+
+Addresses wrap at 64 bits. Elements need not be aligned. An element that crosses a page boundary is split, and each part is translated and checked on its own. Masked-off elements and elements outside ``vstart`` to ``vl`` access no memory and cannot fault, so a fully masked access sends nothing to memory. Whole-register accesses ignore ``vtype`` and are unmasked. Segment accesses are not executed yet.
+
+The first fault in element order ends the instruction. Its ``vstart`` is the faulting element, and ``tval`` is the faulting address, which is the first byte on the new page when the faulting part of a split element starts there. A fault-only-first load that faults past element 0 responds with the trimmed ``vl`` and no trap.
 
 Every memory access, including one that the line buffer serves, reads or writes the same bytes as a sequence of single-element accesses in element order would, with the ordering rules below.
 
@@ -540,7 +558,7 @@ The unit keeps the order of its own accesses where they meet on one address:
    * - Two vector stores of the same bytes
      - The younger store's data remains
    * - Elements of one store with the same address
-     - Performed in element order, so the highest-numbered active element's data remains
+     - Performed in element order, for ordered and unordered indexed stores alike, so the highest-numbered active element's data remains. Elements in one line may be merged into one write that carries the later element's bytes
    * - Elements of one load with the same address, or two loads of one line
      - Free order, and no difference is visible because the unit writes nothing in between
    * - An AXI read and write of one line
@@ -574,6 +592,21 @@ The unit executes the following instructions today. Every other legal Zve64x ins
      - masked or unmasked, ``nf`` = 0
    * - Unit-stride stores
      - ``vse8.v``, ``vse16.v``, ``vse32.v``, ``vse64.v``
+     - masked or unmasked, ``nf`` = 0
+   * - Fault-only-first loads
+     - ``vle8ff.v``, ``vle16ff.v``, ``vle32ff.v``, ``vle64ff.v``
+     - masked or unmasked, ``nf`` = 0
+   * - Whole-register loads and stores
+     - ``vl1re8.v`` to ``vl8re64.v``, ``vs1r.v`` to ``vs8r.v``
+     - every register count
+   * - Mask loads and stores
+     - ``vlm.v``, ``vsm.v``
+     -
+   * - Strided loads and stores
+     - ``vlse8.v`` to ``vlse64.v``, ``vsse8.v`` to ``vsse64.v``
+     - masked or unmasked, ``nf`` = 0
+   * - Indexed loads and stores
+     - ``vluxei*.v``, ``vloxei*.v``, ``vsuxei*.v``, ``vsoxei*.v``, index EEW 8 to 64
      - masked or unmasked, ``nf`` = 0
    * - Add and subtract
      - ``vadd``, ``vsub``, ``vrsub``

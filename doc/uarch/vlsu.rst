@@ -1,7 +1,7 @@
 Load-store unit
 ===============
 
-The load-store unit (``kok_vlsu``) takes memory micro-ops from the memory queue in program order, translates them line by line through a micro-TLB, sends load line requests and store line writes to the line buffer, and writes load data into the register file through its own VRF port. It keeps program order on every address it touches, so the line buffer never sees a load overtake an older store of the same bytes or the reverse.
+The load-store unit (``kok_vlsu``) takes memory micro-ops from the memory queue in program order, translates them line by line or element by element through a micro-TLB, sends load line requests and store line writes to the line buffer, and writes load data into the register file through its own VRF port. It keeps program order on every address it touches, so the line buffer never sees a load overtake an older store of the same bytes or the reverse.
 
 Structure
 ---------
@@ -14,7 +14,10 @@ Structure
      - Contents
    * - Address generation
      - ``kok_vlsu_agen``
-     - entry, mask and generation stages, fault detection, ``mem_done`` for stores and unstopped loads
+     - skid entry, entry, mask and generation stages, unit-stride lines, fault detection, ``mem_done`` for stores and unstopped loads
+   * - Element generation
+     - ``kok_vlsu_egen``
+     - index register fetch, strided and indexed element addresses, line coalescing
    * - Micro-TLB
      - ``kok_vlsu_utlb``
      - 16 entries, 4K, 2M and 1G pages, MMU request port, flush
@@ -29,19 +32,31 @@ Structure
      - store micro-op queue, store address queue, store filter, drain and acknowledgements
    * - Top
      - ``kok_vlsu``
-     - VRF read arbiter, commit order ring, status and busy registers
+     - VRF read arbiter, registered commit count, commit order ring, status and busy registers
 
 Normal operation
 ----------------
 
-A micro-op spends one cycle in the entry stage when it is unmasked. A masked micro-op first reads both beats of ``v0`` through the VRF port, once ``mem_uop.written`` shows ``v0`` written. The mask stage turns the mask bits, ``vstart``, ``vl`` and the element width into one active bit per register byte, and shifts that byte mask into line order. Register byte *j* of micro-op *k* lives at virtual address ``rs1 + k*VLENB + j``, so a register spans at most three lines on the large build and two on the small one.
+The memory queue sees ``mem_uop.ready`` taken from a single skid register, so no stall inside the unit reaches the issue unit in the same cycle. A micro-op spends one cycle in the entry stage when it is unmasked. The first masked micro-op of an instruction reads both beats of ``v0`` through the VRF port, once ``mem_uop.written`` shows ``v0`` written, and the image is held for the later micro-ops of the same instruction. The mask stage turns the mask bits, ``vstart``, ``vl`` and the element width into one active bit per register byte, and shifts that byte mask into line order. Register byte *j* of micro-op *k* lives at virtual address ``rs1 + k*VLENB + j``, so a register spans at most three lines on the large build and two on the small one.
 
 The generation stage walks the lines that hold at least one active byte, in address order, which is element order for unit-stride accesses. It looks up two lines per cycle on the large build and one on the small one (``UNIT_LINES_PER_CYCLE``). Stores generate one line per cycle on both builds. Every generated line takes a load tag or a store address queue entry in the same cycle, and is written into its queue one cycle later together with its physical line address.
+
+Strided and indexed accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Element *i* of a strided access is at ``rs1 + i*rs2``, and of an indexed access at ``rs1 + index[i]``, with the index zero-extended from its EEW (``src_eew``). The element generator works on a batch of ``ELEMS_PER_CYCLE`` elements (four on the large build, one on the small one) in two stages:
+
+- The address stage adds the base to a precomputed stride multiple or to the index of each element in the batch. The running address of a strided access is carried from one micro-op to the next, so no multiply is needed. A micro-op that has no active element left stops making batches.
+- The coalescing stage splits every element that crosses a line into two parts and takes the parts in element order while they fall in the line of the first one, up to four. That is one line request, with one piece per part (register offset, line offset and length). The first part in another line ends the request, so the requests of one micro-op are in element order. Masked-off elements and elements outside ``vstart`` to ``vl`` make no part.
+
+Only the head part of a request is translated, because every part of the request lies in its line. A part that crosses into another page is the head of its own request and is translated on its own.
+
+Index registers come over the VRF port. The micro-op names the index registers that hold its own indices (``pgroup``), in order. A fetcher walks these groups in micro-op order and keeps up to two assembled registers ahead of the address stage, which consumes them from a shifting work register. A register that holds more indices than the micro-op has elements is entered at the micro-op's eighth of it. When a micro-op ends early, by a fault or because no element is active, its remaining index registers are discarded as they arrive.
 
 Loads
 ~~~~~
 
-Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. Write-back takes the load micro-ops in order. Once every line of the oldest micro-op has returned, it reads the slots one per cycle, rotates each line by the line offset of register byte 0, and merges it into a register image. The last line goes straight into the write stage, which writes both beats with the active bytes as strobes and then reports ``done`` for the destination. A line that returned with ``rsp_error`` contributes zero bytes.
+Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Indexed requests are marked ``ld_indexed``. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. Write-back takes the load micro-ops in order and reads the slots of the oldest one in tag order as they arrive, while that micro-op may still be generating. A strided micro-op at EEW 8 can make more requests than there are tags, which is why it is not held until every line has returned. A unit-stride line is rotated by the line offset of register byte 0. An element line places each of its pieces (kept per tag in a second ``kok_ram_1r1w``) at its register offset. The last line goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write. A line that returned with ``rsp_error`` contributes zero bytes.
 
 Inactive bytes (masked off, below ``vstart``, at or past ``vl``, or past a fault) are copied from the old destination by the merge copy as soon as generation of the micro-op ends. It reads both beats of ``pold`` and writes ``pdst`` with the inverted byte mask, so the copy and the load data never write the same byte and need no ordering between them. ``pold`` stays busy only until both copy writes are accepted.
 
@@ -50,7 +65,7 @@ A load instruction reports ``mem_done`` once for all its micro-ops, when generat
 Stores
 ~~~~~~
 
-Each store line gets an entry in the store address queue (line address and position in the micro-op) and is entered in the store filter. A store micro-op reports ``mem_done`` as soon as its own lines are translated. After commit, the drain reads the data register (``psrc3``) once ``written`` shows it, shifts the register into line order and sends one write per line, in program order, with the active bytes as strobes. A line whose bytes were all trimmed by a fault is skipped. Acknowledgements come back in order and retire the queue entries.
+Each store line request gets an entry in the store address queue (line address, position in the micro-op and pieces) and is entered in the store filter. A store micro-op reports ``mem_done`` as soon as its own requests are translated. After commit, the drain reads the data register (``psrc3``) once ``written`` shows it. Two register images are fetched ahead of the send stage, so the reads of the next micro-op overlap the writes of the current one. A unit-stride register is shifted into line order. An element request takes eight register bytes at each piece's register offset, and a later piece overwrites an earlier one in the same line. One write per request is sent, in program order, with the active bytes as strobes. A request whose bytes were all trimmed by a fault is skipped. Acknowledgements come back in order and retire the queue entries.
 
 Ordering rules
 --------------
@@ -67,14 +82,16 @@ Ordering rules
    * - A store line that finds the store filter full
      - The line is kept out of the filter and becomes the barrier, and every later load waits until it is acknowledged
    * - Two stores
-     - Written in program order, one write per line, acknowledged in order
+     - Written in program order, one write per line request, acknowledged in order
+   * - Two elements of one ordered or unordered indexed store on the same bytes
+     - Written in element order. When both fall in one request, the write carries the later element's bytes
 
 We keep the youngest store queue index per filter line instead of a count of undrained stores. Writes are acknowledged in order, so the entry is free exactly when that store retires, and a load that waits for it has also waited for every older store to the line. The check is made when the load line is translated, because only then does the filter hold exactly the older stores.
 
 Faults
 ------
 
-The first line in element order that is non-canonical, unmapped, refused by the MMU or lacks the permission stops generation for the instruction. The faulting element is the first active element with a byte in that line, and ``tval`` is the later of its start address and the line address, which is the first byte on the faulting page when an element is split across pages. Bytes of that element and of later elements are removed from the micro-op byte mask, so they come from the old destination (loads) or are never written (stores). Later micro-ops of the instruction generate nothing.
+The first line in element order that is non-canonical, unmapped, refused by the MMU or lacks the permission stops generation for the instruction. For unit-stride accesses the faulting element is the first active element with a byte in that line, and ``tval`` is the later of its start address and the line address. For strided and indexed accesses it is the element of the head part, and ``tval`` is the address of that part. Either way ``tval`` is the first byte on the faulting page when an element is split across pages. Bytes of that element and of later elements are removed from the micro-op byte mask, so they come from the old destination (loads) or are never written (stores). Later micro-ops of the instruction generate nothing.
 
 A store reports the fault on the micro-op that holds the faulting element and on every later micro-op of the instruction. A stopped load reports from write-back, after every micro-op of the instruction has written its data, finished its merge copy and seen its own reads return. A fault-only-first load that stops past element 0 reports ``trim`` with ``vstart`` set to the new ``vl`` and no fault. Until the stopped instruction has been reported, no micro-op of a younger instruction enters generation, so one fault record is enough.
 
@@ -83,7 +100,7 @@ A store that hits a micro-TLB entry without write permission asks the MMU again 
 Squash
 ------
 
-Memory micro-ops are committed in the order they leave generation. A 32-entry ring of load or store flags turns ``ctrl.commit_mem`` into a commit count per queue. On ``ctrl.squash`` the pipeline stages are emptied, uncommitted store micro-ops and their address queue entries are removed, and uncommitted load micro-ops are marked squashed. One cycle later every load request of a squashed micro-op that has not been sent is cancelled. Requests already sent keep their tags and their destination stays busy until the line returns and is dropped by write-back. Filter entries whose youngest store was removed fall back to the youngest surviving store.
+Memory micro-ops are committed in the order they leave generation. ``ctrl.commit_mem`` is registered on entry, which is exact because the reorder buffer never commits in the cycle of a squash (asserted by the checker). A 32-entry ring of load or store flags turns it into a commit count per queue. On ``ctrl.squash`` the pipeline stages are emptied, uncommitted store micro-ops and their address queue entries are removed, and uncommitted load micro-ops are marked squashed. One cycle later every load request of a squashed micro-op that has not been sent is cancelled. Requests already sent keep their tags and their destination stays busy until the line returns and is dropped by write-back. Filter entries whose youngest store was removed fall back to the youngest surviving store.
 
 Sizes
 -----
@@ -99,7 +116,16 @@ Sizes
      - 32
    * - Load micro-op queue
      - 32
-     - 16
+     - 32
+   * - Element addresses per cycle
+     - 4
+     - 1
+   * - Pieces per line request
+     - 4
+     - 4
+   * - Index registers fetched ahead
+     - 2
+     - 2
    * - Store address queue
      - 256
      - 64
@@ -116,7 +142,7 @@ Sizes
 Verification
 ------------
 
-The unit testbench (``make unit-vlsu``) models the VRF port, the line buffer with random latency, out-of-order responses, random ready and read errors, the MMU with 4K and 2M pages and D-bit updates, and an in-order commit with squash after a trap. It checks every load register against an element-wise reference executed at commit, every store write (line, strobes and data, in order) against the expected writes, and final memory. Directed tests check that their scenario occurred, read from inside the unit.
+The unit testbench (``make unit-vlsu``) models the VRF port, the line buffer with random latency, out-of-order responses, random ready and read errors, the MMU with 4K and 2M pages and D-bit updates, and an in-order commit with squash after a trap. Its reference computes the address of every element from the base, stride or index alone. It checks every load register against an element-wise reference executed at commit and final memory. Unit-stride store writes are checked line by line (line, strobes and data, in order). Every written byte is also checked against the list of values that committed stores gave that address, in program and element order: a write must carry a value at or after the last one matched, so no byte is ever written out of element order, while a value that a later element overwrites may be merged away. Directed tests check that their scenario occurred, read from inside the unit.
 
 .. list-table::
    :header-rows: 1
@@ -144,16 +170,55 @@ The unit testbench (``make unit-vlsu``) models the VRF port, the line buffer wit
    * - ``load_tags_full``
      - long read latency until every load tag is in use (large build only, because the small build runs out of load queue entries first)
    * - ``random_*``
-     - 200 to 300 random instructions with backpressure, faults and errors
+     - 200 to 300 random unit-stride instructions with backpressure, faults and errors
+   * - ``whole_register_and_mask``
+     - whole-register accesses of 1 to 8 registers and ``vlm.v``/``vsm.v`` in the micro-op form the sequencer sends
+   * - ``strided_negative_zero_odd``
+     - negative, zero and odd strides at every EEW, elements across lines, a stride past a page
+   * - ``gather_scatter_index_eew``
+     - gathers and scatters with index EEW 8 to 64 against data EEW 8 to 64, ordered and unordered
+   * - ``gather_lmul1_index_emul8``
+     - LMUL=1 at EEW 8 with EEW 64 indices (eight index registers), indices below the base
+   * - ``fully_masked_gather``
+     - fully masked gathers, scatter and strided load, with no load request and no store write
+   * - ``ordered_scatter_duplicates_in_line``
+     - ordered and unordered scatters with repeated indices inside one line, read back by gathers
+   * - ``strided_indexed_faults``
+     - strided element split across a page into a hole, negative stride into a hole, gather and scatter faults at element 5, a masked-off element in a hole
+   * - ``random_elements``, ``random_elements_faults``
+     - 200 and 300 random unit-stride, strided and indexed instructions, with backpressure and faults
+   * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
+     - 16 aligned LMUL=8 EEW 64 loads, then stores, at a fixed 40-cycle latency with every port ready, printed as lines per cycle
 
-The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending.
+The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered.
+
+Unit-stride rates at a fixed 40-cycle line latency, measured by ``make test TESTS=unit-vlsu`` (seed 1). The target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Loads, lines per cycle
+     - Stores, lines per cycle
+     - Target
+   * - Large
+     - 0.848
+     - 0.803
+     - 1.0
+   * - Small
+     - 0.213
+     - 0.201
+     - 0.25
+
+Neither build meets the target yet. The testbench commits at most two micro-ops per cycle at random, which leaves bubbles in the store drain, and load write-back pauses whenever the oldest micro-op's line is the last to return.
 
 Known limits
 ------------
 
-- Strided, indexed, segment, whole-register and mask accesses are not built yet. The queues carry a line position per request, so they can be added behind the same interfaces.
-- A masked micro-op reads ``v0`` again for every register of its group and takes four cycles in the entry stage.
-- The drain reads one data register at a time, so stores drain at two lines per four cycles.
-- A load of a line that a misaligned register shares with the next register is requested once per micro-op.
+- Segment accesses are not built. They trap as unimplemented.
+- Load write-back is in micro-op order, so a late line of one micro-op holds back the registers behind it.
+- A load of a line that a misaligned register shares with the next register is requested once per micro-op. On the small build every aligned register is half a line, so each line is read twice.
+- Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one.
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.
+- A fully masked strided or indexed micro-op still spends one cycle per batch of elements, and an indexed one still reads its index registers.

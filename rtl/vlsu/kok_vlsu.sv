@@ -206,11 +206,22 @@ module kok_vlsu
   logic end_valid;
   gen_end_t end_info;
 
+  // The commit count is registered here, so the reorder buffer's commit
+  // decision never reaches the queue pointers in the same cycle. A squash
+  // arrives at least a cycle after the commit that precedes it, so the
+  // registered count still lands before the squash takes effect.
+  logic [1:0] commit_mem;
+
+  always_ff @(posedge clk) begin
+    if (rst) commit_mem <= '0;
+    else commit_mem <= ctrl.commit_mem;
+  end
+
   always_comb begin
     loads_committed  = '0;
     stores_committed = '0;
     for (int unsigned c = 0; c < 2; c++) begin
-      if (c < ctrl.commit_mem) begin
+      if (c < commit_mem) begin
         if (ring_store[ring_head[$clog2(COMMIT_RING)-1:0]+c[$clog2(COMMIT_RING)-1:0]]) begin
           stores_committed = stores_committed + 1'b1;
         end else begin
@@ -228,7 +239,7 @@ module kok_vlsu
       ring_head <= '0;
       ring_tail <= '0;
     end else begin
-      ring_head <= ring_head + ($clog2(COMMIT_RING) + 1)'(ctrl.commit_mem);
+      ring_head <= ring_head + ($clog2(COMMIT_RING) + 1)'(commit_mem);
       if (end_valid) ring_tail <= ring_tail + 1'b1;
     end
   end

@@ -132,14 +132,39 @@ module kok_vlsu_agen
 
   logic mask_wait;
 
+  // SKID ENTRY
+  // The memory queue sees a ready taken from one register, so the stall
+  // path from translation never reaches the issue unit in the same cycle.
+  logic skid_valid;
+  ruop_t skid_uop;
+  logic e_take;
+  ruop_t entering;
+
+  assign uop_ready = !rst && !squash && !skid_valid;
+  assign e_take = (!e_valid || e_advance) && (skid_valid || uop_valid) && !squash;
+  assign entering = skid_valid ? skid_uop : uop;
+
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      if (e_take) skid_valid <= 1'b0;
+    end else if (uop_valid && !e_take) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid && uop_valid && uop_ready) skid_uop <= uop;
+  end
+
   // ENTRY
   // v0 is read once per instruction and held for its later micro-ops.
   logic mask_reread;
-  assign mask_reread = uop.uop.mask_valid && (uop.uop.first || e_got != 2'b11);
+  assign mask_reread = entering.uop.mask_valid && (entering.uop.first || e_got != 2'b11);
 
   assign e_ready = !e_uop.uop.mask_valid || (e_got == 2'b11);
   assign e_advance = e_valid && e_ready && (!m_valid || m_advance);
-  assign uop_ready = !rst && !squash && (!e_valid || e_advance);
 
   assign mask_wait = e_valid && e_uop.uop.mask_valid && (e_asked != 2'b11);
   assign mask_rd_valid = mask_wait && written[e_uop.pmask];
@@ -152,14 +177,14 @@ module kok_vlsu_agen
       e_asked <= '0;
       e_got   <= '0;
     end else begin
-      if (uop_valid && uop_ready) begin
+      if (e_take) begin
         e_valid <= 1'b1;
       end else if (e_advance) begin
         e_valid <= 1'b0;
       end
       if (mask_rd_valid && mask_rd_ready) e_asked[mask_rd_beat] <= 1'b1;
       if (mask_data_valid) e_got[mask_data_beat] <= 1'b1;
-      if (uop_valid && uop_ready && mask_reread) begin
+      if (e_take && mask_reread) begin
         e_asked <= '0;
         e_got   <= '0;
       end
@@ -167,9 +192,9 @@ module kok_vlsu_agen
   end
 
   always_ff @(posedge clk) begin
-    if (uop_valid && uop_ready) begin
-      e_uop  <= uop;
-      e_addr <= uop.uop.scalar + (XLEN'(uop.uop.elem_base) << uop.uop.dst_eew);
+    if (e_take) begin
+      e_uop  <= entering;
+      e_addr <= entering.uop.scalar + (XLEN'(entering.uop.elem_base) << entering.uop.dst_eew);
     end
     if (mask_data_valid) e_mask_beat[mask_data_beat] <= mask_data;
   end
@@ -271,9 +296,9 @@ module kok_vlsu_agen
       .clk             (clk),
       .rst             (rst),
       .squash          (squash),
-      .group_push      (uop_valid && uop_ready && uop.uop.group_valid && uop.uop.mop != MOP_UNIT),
-      .group_pregs     (uop.pgroup),
-      .group_count     (uop.uop.group_count),
+      .group_push      (e_take && entering.uop.group_valid && entering.uop.mop != MOP_UNIT),
+      .group_pregs     (entering.pgroup),
+      .group_count     (entering.uop.group_count),
       .written         (written),
       .index_rd_valid  (index_rd_valid),
       .index_rd_ready  (index_rd_ready),
@@ -590,12 +615,23 @@ module kok_vlsu_agen
   always_comb begin
     busy_regs = '0;
     for (int unsigned r = 0; r < MAX_UOPS; r++) begin
+      if (skid_valid && skid_uop.uop.group_valid && skid_uop.pgroup_valid[r]) begin
+        busy_regs[skid_uop.pgroup[r]] = 1'b1;
+      end
       if (e_valid && e_uop.uop.group_valid && e_uop.pgroup_valid[r])
         busy_regs[e_uop.pgroup[r]] = 1'b1;
       if (m_valid && m_uop.uop.group_valid && m_uop.pgroup_valid[r])
         busy_regs[m_uop.pgroup[r]] = 1'b1;
       if (g_valid && g_uop.uop.group_valid && g_uop.pgroup_valid[r])
         busy_regs[g_uop.pgroup[r]] = 1'b1;
+    end
+    if (skid_valid) begin
+      if (skid_uop.uop.mask_valid) busy_regs[skid_uop.pmask] = 1'b1;
+      if (skid_uop.uop.store) busy_regs[skid_uop.psrc3] = 1'b1;
+      else begin
+        busy_regs[skid_uop.pdst] = 1'b1;
+        busy_regs[skid_uop.pold] = 1'b1;
+      end
     end
     if (e_valid) begin
       if (e_uop.uop.mask_valid) busy_regs[e_uop.pmask] = 1'b1;
@@ -614,9 +650,9 @@ module kok_vlsu_agen
     end
   end
 
-  assign loads_held = (e_valid && !e_uop.uop.store) || (m_valid && !m_uop.uop.store)
-      || (g_valid && !g_uop.uop.store);
-  assign stores_held = (e_valid && e_uop.uop.store) || (m_valid && m_uop.uop.store)
-      || (g_valid && g_uop.uop.store);
+  assign loads_held = (skid_valid && !skid_uop.uop.store) || (e_valid && !e_uop.uop.store)
+      || (m_valid && !m_uop.uop.store) || (g_valid && !g_uop.uop.store);
+  assign stores_held = (skid_valid && skid_uop.uop.store) || (e_valid && e_uop.uop.store)
+      || (m_valid && m_uop.uop.store) || (g_valid && g_uop.uop.store);
 
 endmodule

@@ -5,6 +5,7 @@ module kok_vlsu_check
     input logic clk,
     input logic rst,
     input logic squash,
+    input logic [1:0] commit_mem,
 
     input logic mem_uop_valid,
     input logic mem_uop_ready,
@@ -64,6 +65,12 @@ module kok_vlsu_check
       if (rsp_valid) tags_out[rsp_tag] <= 1'b0;
     end
   end
+
+  // COMMIT
+  // The unit registers the commit count, which is exact only if no squash
+  // comes in the cycle of a commit.
+  a_no_commit_with_squash :
+  assert property (@(posedge clk) disable iff (rst) squash |-> commit_mem == '0);
 
   // NO TRANSFER IN RESET
   a_no_uop_in_reset :
@@ -151,6 +158,7 @@ bind kok_vlsu kok_vlsu_check u_vlsu_check (
     .clk            (clk),
     .rst            (rst),
     .squash         (ctrl.squash),
+    .commit_mem     (ctrl.commit_mem),
     .mem_uop_valid  (mem_uop.valid),
     .mem_uop_ready  (mem_uop.ready),
     .rd_valid       (vrf.rd_valid),

@@ -200,11 +200,14 @@ module kok_vlsu_ldq
   assign read_arrived = read_entry && (read_line < lines[read_idx]) && arrived[slot_rd_tag];
 
   // The last line of an entry merges straight into the write-back stage,
-  // so that stage must be free by the time the slot data returns.
+  // and waits in the merge stage while that stage is busy. The slot RAMs
+  // hold their output while no read is enabled.
+  logic merge_stall;
+
   assign w_free_next = !w_valid || w_finish;
+  assign merge_stall = merge_valid && merge_last && !w_free_next;
   assign read_last = gen_done[read_idx] && (read_line + 1'b1 == lines[read_idx]);
-  assign slot_rd_en = read_arrived && !squashed[read_idx]
-      && (!read_last || (w_free_next && !merge_valid));
+  assign slot_rd_en = read_arrived && !squashed[read_idx] && !merge_stall;
   assign read_drop = read_arrived && squashed[read_idx];
   assign read_pass = read_entry && gen_done[read_idx] && (read_line == lines[read_idx])
       && w_free_next && !merge_valid;
@@ -215,7 +218,7 @@ module kok_vlsu_ldq
       read_line   <= '0;
       merge_valid <= 1'b0;
     end else begin
-      merge_valid <= slot_rd_en;
+      merge_valid <= slot_rd_en || merge_stall;
       if (slot_rd_en || read_drop) read_line <= read_line + 1'b1;
       if ((slot_rd_en && read_last) || read_pass) read_line <= '0;
     end
@@ -277,7 +280,7 @@ module kok_vlsu_ldq
   end
 
   always_ff @(posedge clk) begin
-    if (merge_valid) image <= merged;
+    if (merge_valid && !merge_stall) image <= merged;
   end
 
   // WRITE-BACK
@@ -296,8 +299,13 @@ module kok_vlsu_ldq
   assign w_report = report_flag[w_idx] && !w_squashed;
   assign w_bytes = bytes[w_idx];
   assign w_copy_done = copy_done[w_idx];
+  // The stage finishes with its last write, so back-to-back registers keep
+  // the write port busy every cycle.
+  logic [1:0] w_written_now;
+
+  assign w_written_now = w_written | (w_wr_fire ? (2'b01 << w_wr_beat) : 2'b00);
   assign w_writes_done = (w_written & w_needed) == w_needed;
-  assign w_finish = w_valid && w_writes_done && w_copy_done;
+  assign w_finish = w_valid && ((w_written_now & w_needed) == w_needed) && w_copy_done;
   assign w_wr_valid = w_valid && !w_writes_done;
   assign w_wr_beat = w_needed[0] && !w_written[0] ? 1'b0 : 1'b1;
 
@@ -308,7 +316,7 @@ module kok_vlsu_ldq
     end else begin
       if (w_finish) w_valid <= 1'b0;
       if (w_wr_fire) w_written[w_wr_beat] <= 1'b1;
-      if ((merge_valid && merge_last) || read_pass) begin
+      if ((merge_valid && merge_last && !merge_stall) || read_pass) begin
         w_valid   <= 1'b1;
         w_written <= '0;
       end
@@ -316,7 +324,7 @@ module kok_vlsu_ldq
   end
 
   always_ff @(posedge clk) begin
-    if (merge_valid && merge_last) begin
+    if (merge_valid && merge_last && !merge_stall) begin
       w_idx    <= merge_idx;
       w_image  <= merged;
       w_needed <= {|beat_strobes(bytes[merge_idx], 1'b1), |beat_strobes(bytes[merge_idx], 1'b0)};
@@ -433,7 +441,9 @@ module kok_vlsu_ldq
   end
 
   // DONE AND REPORT
-  assign report_busy = w_finish && w_report;
+  // Generation is held off mem_done while a reporting entry is in the stage,
+  // which keeps the register file's write ready out of generation.
+  assign report_busy = w_valid && w_report;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -9,7 +9,8 @@ package kok_vlsu_pkg;
   localparam int unsigned LINE_COUNT_W = $clog2(UOP_LINES + 1);
   localparam int unsigned SPAN_BYTES = UOP_LINES * LINE_BYTES;
   localparam int unsigned REG_BYTE_W = $clog2(VLENB + 1);
-  localparam int unsigned LMQ_DEPTH = LOAD_TAGS / 2;
+  // enough load micro-ops to cover a 40-cycle round trip at two beats each
+  localparam int unsigned LMQ_DEPTH = 32;
   // enough micro-ops on the small build to overflow the store filter
   localparam int unsigned SMQ_DEPTH = (STORE_QUEUE / 8 > 16) ? STORE_QUEUE / 8 : 16;
   localparam int unsigned LMQ_IDX_W = $clog2(LMQ_DEPTH);

@@ -77,6 +77,7 @@ module kok_vlsu_stq
   logic [VLENB-1:0] bytes[SMQ_DEPTH];
   logic [LINE_OFFSET_W-1:0] offset[SMQ_DEPTH];
   logic [TAG_PTR_W-1:0] load_mark[SMQ_DEPTH];  // load tags taken before this store
+  logic [SMQ_DEPTH-1:0] loads_sent;  // every load tag before the mark has been sent
 
   logic [SMQ_IDX_W-1:0] tail_idx;
   logic [SMQ_IDX_W-1:0] last_idx;
@@ -86,6 +87,20 @@ module kok_vlsu_stq
   assign last_idx = tail_idx - 1'b1;
   assign room = (tail - head) < PTR_W'(SMQ_DEPTH);
   assign commit_next = commit_ptr + PTR_W'(stores_committed);
+
+  // The send pointer is compared with each mark every cycle and the result
+  // kept, because the tag ring may wrap past a mark while the store waits.
+  // Until the flag is set, the mark lies within one ring of the send pointer.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loads_sent <= '0;
+    end else begin
+      for (int unsigned e = 0; e < SMQ_DEPTH; e++) begin
+        if ((tag_tail_ptr - load_send_ptr) <= (tag_tail_ptr - load_mark[e])) loads_sent[e] <= 1'b1;
+      end
+      if (start_valid && start.store) loads_sent[tail_idx] <= 1'b0;
+    end
+  end
 
   // STORE ADDRESS QUEUE
   logic [SQ_PTR_W-1:0] sq_tail;  // allocated
@@ -183,23 +198,32 @@ module kok_vlsu_stq
   end
 
   // DRAIN DATA READ
+  // Two register images are fetched ahead of the send stage, so the reads
+  // of the next micro-op overlap the writes of the current one.
   logic [SMQ_IDX_W-1:0] fetch_idx;
   logic fetch_entry;
   logic fetch_beat;
-  logic [1:0] fetch_got;
-  logic fetch_busy;  // reads issued for the image
-  logic [DLEN-1:0] fetch_data[BEATS];
+  logic fetch_ask;
+  logic [1:0] slot_used;
+  logic [1:0] slot_got[2];
+  logic [DLEN-1:0] slot_data[2][BEATS];
+  logic [SMQ_IDX_W-1:0] slot_idx[2];
+  logic alloc_slot;
+  logic fill_slot;
+  logic send_slot;
   logic [SMQ_IDX_W-1:0] image_idx;
   logic fetch_complete;
   logic send_load;
 
   assign fetch_idx = fetch_ptr[SMQ_IDX_W-1:0];
   assign fetch_entry = (fetch_ptr != commit_ptr) && gen_done[fetch_idx];
-  assign drain_rd_valid = fetch_entry && !fetch_busy && written[pdata[fetch_idx]]
-      && (lines[fetch_idx] != '0);
+  assign drain_rd_valid = fetch_entry && (fetch_beat || !slot_used[alloc_slot])
+      && written[pdata[fetch_idx]] && (lines[fetch_idx] != '0);
   assign drain_rd_preg = pdata[fetch_idx];
   assign drain_rd_beat = fetch_beat;
-  assign fetch_complete = fetch_busy && (fetch_got == 2'b11);
+  assign fetch_ask = drain_rd_valid && drain_rd_ready;
+  assign image_idx = slot_idx[send_slot];
+  assign fetch_complete = slot_used[send_slot] && (slot_got[send_slot] == 2'b11);
 
   // SEND STAGE
   logic s_valid;
@@ -216,33 +240,42 @@ module kok_vlsu_stq
   logic s_done;
   logic skip_empty;
 
-  // an entry with no lines reads no data and passes straight to the send stage
-  assign skip_empty = fetch_entry && !fetch_busy && (lines[fetch_idx] == '0)
-      && (!s_valid || s_done);
+  // An entry with no lines reads no data and passes straight to the send
+  // stage once every older image has left.
+  assign skip_empty = fetch_entry && !fetch_beat && (slot_used == '0)
+      && (lines[fetch_idx] == '0) && (!s_valid || s_done);
 
   assign send_load = fetch_complete && (!s_valid || s_done);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fetch_beat <= 1'b0;
-      fetch_got  <= '0;
-      fetch_busy <= 1'b0;
+      slot_used  <= '0;
+      slot_got   <= '{default: '0};
+      alloc_slot <= 1'b0;
+      fill_slot  <= 1'b0;
+      send_slot  <= 1'b0;
     end else begin
-      if (drain_rd_valid && drain_rd_ready) begin
+      if (fetch_ask) begin
         fetch_beat <= !fetch_beat;
-        if (fetch_beat) fetch_busy <= 1'b1;
+        slot_used[alloc_slot] <= 1'b1;
+        if (fetch_beat) alloc_slot <= !alloc_slot;
       end
-      if (drain_data_valid) fetch_got[drain_data_beat] <= 1'b1;
+      if (drain_data_valid) begin
+        slot_got[fill_slot][drain_data_beat] <= 1'b1;
+        if (drain_data_beat) fill_slot <= !fill_slot;
+      end
       if (send_load) begin
-        fetch_busy <= 1'b0;
-        fetch_got  <= '0;
+        slot_used[send_slot] <= 1'b0;
+        slot_got[send_slot]  <= '0;
+        send_slot            <= !send_slot;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (drain_data_valid) fetch_data[drain_data_beat] <= drain_data;
-    if (drain_rd_valid && drain_rd_ready && fetch_beat) image_idx <= fetch_idx;
+    if (drain_data_valid) slot_data[fill_slot][drain_data_beat] <= drain_data;
+    if (fetch_ask && !fetch_beat) slot_idx[alloc_slot] <= fetch_idx;
   end
 
   // ALIGN THE REGISTER TO ITS LINES
@@ -251,7 +284,7 @@ module kok_vlsu_stq
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned b = 0; b < BEATS; b++) begin
-        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = fetch_data[b][64*l+:64];
+        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = slot_data[send_slot][b][64*l+:64];
       end
     end
   end
@@ -297,7 +330,7 @@ module kok_vlsu_stq
   end
 
   // SEND
-  assign s_order_ok = (tag_tail_ptr - load_send_ptr) <= (tag_tail_ptr - load_mark[s_idx]);
+  assign s_order_ok = loads_sent[s_idx];
   assign s_line_strb = sq_rd_data.element ? element_strb
       : s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
   assign st_valid = !rst && s_valid && s_entry_valid && s_order_ok && (s_line_strb != '0);
@@ -385,7 +418,7 @@ module kok_vlsu_stq
         needs_ack[sq_drain[SQ_IDX_W-1:0]] <= s_fire;
       end
       if (retire) sq_retire <= sq_retire + 1'b1;
-      if ((drain_rd_valid && drain_rd_ready && fetch_beat) || skip_empty) begin
+      if ((fetch_ask && fetch_beat) || skip_empty) begin
         fetch_ptr <= fetch_ptr + 1'b1;
       end
       if (s_done) head <= head + 1'b1;

@@ -84,6 +84,8 @@ module kok_vlsu_tb;
   int st_block_cycles;  // store writes refused until this cycle
   int ld_block_cycles;  // load requests refused until this cycle
   int max_latency;
+  int min_latency;  // equal to max_latency for a fixed latency
+  int commit_max;
   int error_percent;
   int flush_percent;
 
@@ -150,6 +152,7 @@ module kok_vlsu_tb;
     bit store;
     bit fof;
     mop_e mop;
+    umop_e umop;
     longint stride;
     int index_eew_log;
     longint unsigned index[];  // byte offset of every element, indexed accesses
@@ -347,6 +350,13 @@ module kok_vlsu_tb;
   int byte_matched[longint unsigned];
   int ld_requests;
   int st_writes;
+  longint unsigned first_request;
+  longint unsigned last_request;
+  longint unsigned first_write;
+  longint unsigned last_write;
+  longint unsigned last_done;
+  int uop_waits;  // micro-op offered and refused
+  int uop_gaps;  // no micro-op offered
   int indexed_requests;
   bit any_indexed;
 
@@ -440,6 +450,8 @@ module kok_vlsu_tb;
     count_scenarios();
 
     uop_fire = mem_uop.valid && mem_uop.ready;
+    if (mem_uop.valid && !mem_uop.ready) uop_waits++;
+    if (!mem_uop.valid && next_insn < insns.size()) uop_gaps++;
     rd_fire = vrf.rd_valid && vrf.rd_ready;
     wr_fire = vrf.wr_valid && vrf.wr_ready;
     ld_fire = lbuf.ld_valid && lbuf.ld_ready;
@@ -471,7 +483,10 @@ module kok_vlsu_tb;
         end
       end
     end
-    if (vrf.done_valid) handle_done(vrf.done_preg);
+    if (vrf.done_valid) begin
+      handle_done(vrf.done_preg);
+      last_done = cycle;
+    end
 
     // line buffer reads
     if (ld_fire) begin
@@ -481,12 +496,14 @@ module kok_vlsu_tb;
       if (tag_busy[lbuf.ld_tag])
         fail($sformatf("load tag %0d reused before its response", lbuf.ld_tag));
       if (lbuf.ld_indexed && !any_indexed) fail("request marked indexed with no indexed load");
+      if (ld_requests == 0) first_request = cycle;
+      last_request = cycle;
       ld_requests++;
       if (lbuf.ld_indexed) indexed_requests++;
       tag_busy[lbuf.ld_tag] = 1;
       tag_line_sent[lbuf.ld_tag] = line;
       r.tag = lbuf.ld_tag;
-      r.due = cycle + longint'($urandom_range(max_latency, 1));
+      r.due = cycle + longint'($urandom_range(max_latency, min_latency));
       r.error = bad_lines.exists(line);
       for (int b = 0; b < LINE_BYTES; b++) begin
         r.data[8*b+:8] = r.error ? 8'($urandom) : read_memory(line * LINE_BYTES + longint'(b));
@@ -514,6 +531,8 @@ module kok_vlsu_tb;
       write_t w;
       longint unsigned line;
       line = lbuf.st_line;
+      if (st_writes == 0) first_write = cycle;
+      last_write = cycle;
       st_writes++;
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (lbuf.st_strb[b])
@@ -543,7 +562,7 @@ module kok_vlsu_tb;
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (lbuf.st_strb[b]) memory[line*LINE_BYTES+longint'(b)] = lbuf.st_data[8*b+:8];
       end
-      ack_due.push_back(cycle + longint'($urandom_range(max_latency, 1)));
+      ack_due.push_back(cycle + longint'($urandom_range(max_latency, min_latency)));
     end
     n_ack_valid = 1'b0;
     if (ack_due.size() > 0 && ack_due[0] <= cycle) begin
@@ -773,7 +792,7 @@ module kok_vlsu_tb;
         n_uop.pgroup[r] = PREG_W'(insn.index_regs[first+r]);
       end
     end
-    n_uop.uop.umop = insn.fof ? UMOP_FOF : UMOP_NORMAL;
+    n_uop.uop.umop = insn.fof ? UMOP_FOF : insn.umop;
     n_uop.pdst = PREG_W'(u.pdst < 0 ? 0 : u.pdst);
     n_uop.pold = PREG_W'(u.pold < 0 ? 0 : u.pold);
     n_uop.psrc3 = PREG_W'(u.pdata < 0 ? 0 : u.pdata);
@@ -881,7 +900,7 @@ module kok_vlsu_tb;
   function automatic void commit_some();
     int budget;
     int n;
-    budget = $urandom_range(2);
+    budget = $urandom_range(commit_max);
     n = 0;
     while (n < budget && rob_list.size() > 0) begin
       uop_c u;
@@ -1069,6 +1088,8 @@ module kok_vlsu_tb;
     byte_matched.delete();
     ld_requests = 0;
     st_writes = 0;
+    uop_waits = 0;
+    uop_gaps = 0;
     indexed_requests = 0;
     any_indexed = 0;
     for (int p = 0; p < PHYS_REGS; p++) begin
@@ -1112,6 +1133,8 @@ module kok_vlsu_tb;
     st_block_cycles = 0;
     ld_block_cycles = 0;
     max_latency = 20;
+    min_latency = 1;
+    commit_max = 2;
     error_percent = 0;
     flush_percent = 2;
     errors = 0;
@@ -1173,6 +1196,7 @@ module kok_vlsu_tb;
     insn.base = base;
     insn.fof = fof && !store;
     insn.mop = MOP_UNIT;
+    insn.umop = UMOP_NORMAL;
     insn.stride = 0;
     insn.index_eew_log = 0;
     for (int j = 0; j < REGB; j++) insn.v0[j] = masked ? 8'($urandom) : 8'hff;
@@ -1496,6 +1520,47 @@ module kok_vlsu_tb;
     run_test("vl_vstart_mask_edges");
   endtask
 
+  // WHOLE-REGISTER AND MASK ACCESSES
+  // The sequencer sends these as unit-stride micro-ops with vl = evl, EEW 8
+  // and vl = ceil(vl / 8) for vlm.v and vsm.v, and no mask.
+  task automatic test_whole_and_mask();
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    for (int regs = 1; regs <= 8; regs = regs * 2) begin
+      int eew_log;
+      eew_log = $urandom_range(3);
+      insn = make_insn(
+          1,
+          eew_log,
+          regs,
+          regs * REGB >> eew_log,
+          0,
+          0,
+          SMALL_BASE + longint'(regs * 64'h300) + 64'h8,
+          0
+      );
+      insn.umop = UMOP_WHOLE;
+      insn = make_insn(
+          0,
+          eew_log,
+          regs,
+          regs * REGB >> eew_log,
+          0,
+          0,
+          SMALL_BASE + longint'(regs * 64'h300) + 64'h10,
+          0
+      );
+      insn.umop = UMOP_WHOLE;
+    end
+    // vl = 8 * REGB - 5 mask bits, so the last byte is partly used
+    insn = make_insn(1, 0, 1, (8 * REGB - 5 + 7) / 8, 0, 0, SMALL_BASE + 2 * PAGE - 64'd7, 0);
+    insn.umop = UMOP_MASK;
+    insn = make_insn(0, 0, 1, 13, 0, 0, SMALL_BASE + 2 * PAGE - 64'd9, 0);
+    insn.umop = UMOP_MASK;
+    run_test("whole_register_and_mask");
+  endtask
+
   // STRIDED AND INDEXED TESTS
   function automatic void random_targets(ref longint unsigned targets[$], input int count,
                                          input longint unsigned region, input longint unsigned size,
@@ -1725,6 +1790,50 @@ module kok_vlsu_tb;
     run_test(name);
   endtask
 
+  // THROUGHPUT
+  // Unit-stride loads and stores at LMUL=8, aligned, with a fixed 40-cycle
+  // line latency and every port ready. Loads are timed from the first line
+  // request to the last register written, stores from the first write to
+  // the last.
+  task automatic test_rates();
+    int  lines;
+    real load_rate;
+    real store_rate;
+    real target;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    flush_percent = 0;
+    min_latency   = 40;
+    max_latency   = 40;
+    for (int i = 0; i < 16; i++) begin
+      void'(make_insn(0, 3, 8, 8 * REGB / 8, 0, 0, BIG_BASE + longint'(i * 8 * REGB), 0));
+    end
+    lines = 16 * 8 * REGB / LINE_BYTES;
+    run_test("unit_stride_load_rate");
+    load_rate = real'(lines) / real'(last_done - first_request + 1);
+    $display("  load micro-ops refused %0d cycles, not offered %0d cycles", uop_waits, uop_gaps);
+
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    flush_percent = 0;
+    min_latency   = 40;
+    max_latency   = 40;
+    for (int i = 0; i < 16; i++) begin
+      void'(make_insn(1, 3, 8, 8 * REGB / 8, 0, 0, BIG_BASE + longint'(i * 8 * REGB), 0));
+    end
+    run_test("unit_stride_store_rate");
+    store_rate = real'(lines) / real'(last_write - first_write + 1);
+    $display("  store micro-ops refused %0d cycles, not offered %0d cycles", uop_waits, uop_gaps);
+
+    // one line a cycle on the large build, one 16-byte AXI beat a cycle on the small one
+    target = (LANES == 8) ? 1.0 : real'(AXI_DATA_W) / real'(LINE_BITS);
+    $display(
+        "RATE unit-stride load %0.3f lines per cycle, store %0.3f lines per cycle, target %0.3f",
+        load_rate, store_rate, target);
+  endtask
+
   task automatic test_random(int count, int fault_pages, int ready, string name);
     reset_model();
     map_pages(fault_pages);
@@ -1758,6 +1867,7 @@ module kok_vlsu_tb;
     test_random(200, 0, 90, "random_clean");
     test_random(200, 0, 40, "random_backpressure");
     test_random(300, 3, 75, "random_faults");
+    test_whole_and_mask();
     test_strided();
     test_gather_eew();
     test_index_emul8();
@@ -1766,6 +1876,7 @@ module kok_vlsu_tb;
     test_element_faults();
     test_random_elements(200, 0, 85, "random_elements");
     test_random_elements(300, 3, 50, "random_elements_faults");
+    test_rates();
 
     $display("unit-vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-vlsu failed");
