@@ -223,7 +223,12 @@ module kok_vlsu_stq
   assign drain_rd_beat = fetch_beat;
   assign fetch_ask = drain_rd_valid && drain_rd_ready;
   assign image_idx = slot_idx[send_slot];
-  assign fetch_complete = slot_used[send_slot] && (slot_got[send_slot] == 2'b11);
+  // The second beat is taken as it arrives, which saves a cycle per image.
+  logic second_arriving;
+
+  assign second_arriving = drain_data_valid && drain_data_beat && (fill_slot == send_slot);
+  assign fetch_complete = slot_used[send_slot] && slot_got[send_slot][0]
+      && (slot_got[send_slot][1] || second_arriving);
 
   // SEND STAGE
   logic s_valid;
@@ -284,7 +289,8 @@ module kok_vlsu_stq
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned b = 0; b < BEATS; b++) begin
-        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = slot_data[send_slot][b][64*l+:64];
+        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = (b == 1 && !slot_got[send_slot][1])
+            ? drain_data[64*l+:64] : slot_data[send_slot][b][64*l+:64];
       end
     end
   end

@@ -86,6 +86,7 @@ module kok_vlsu_tb;
   int max_latency;
   int min_latency;  // equal to max_latency for a fixed latency
   int commit_max;
+  bit commit_full;  // commit as many as allowed every cycle
   int error_percent;
   int flush_percent;
 
@@ -350,11 +351,11 @@ module kok_vlsu_tb;
   int byte_matched[longint unsigned];
   int ld_requests;
   int st_writes;
-  longint unsigned first_request;
-  longint unsigned last_request;
   longint unsigned first_write;
   longint unsigned last_write;
+  longint unsigned first_done;
   longint unsigned last_done;
+  int registers_done;
   int uop_waits;  // micro-op offered and refused
   int uop_gaps;  // no micro-op offered
   int indexed_requests;
@@ -485,7 +486,9 @@ module kok_vlsu_tb;
     end
     if (vrf.done_valid) begin
       handle_done(vrf.done_preg);
+      if (registers_done == 0) first_done = cycle;
       last_done = cycle;
+      registers_done++;
     end
 
     // line buffer reads
@@ -496,8 +499,6 @@ module kok_vlsu_tb;
       if (tag_busy[lbuf.ld_tag])
         fail($sformatf("load tag %0d reused before its response", lbuf.ld_tag));
       if (lbuf.ld_indexed && !any_indexed) fail("request marked indexed with no indexed load");
-      if (ld_requests == 0) first_request = cycle;
-      last_request = cycle;
       ld_requests++;
       if (lbuf.ld_indexed) indexed_requests++;
       tag_busy[lbuf.ld_tag] = 1;
@@ -900,7 +901,7 @@ module kok_vlsu_tb;
   function automatic void commit_some();
     int budget;
     int n;
-    budget = $urandom_range(commit_max);
+    budget = commit_full ? commit_max : $urandom_range(commit_max);
     n = 0;
     while (n < budget && rob_list.size() > 0) begin
       uop_c u;
@@ -1088,6 +1089,7 @@ module kok_vlsu_tb;
     byte_matched.delete();
     ld_requests = 0;
     st_writes = 0;
+    registers_done = 0;
     uop_waits = 0;
     uop_gaps = 0;
     indexed_requests = 0;
@@ -1135,6 +1137,7 @@ module kok_vlsu_tb;
     max_latency = 20;
     min_latency = 1;
     commit_max = 2;
+    commit_full = 0;
     error_percent = 0;
     flush_percent = 2;
     errors = 0;
@@ -1710,7 +1713,7 @@ module kok_vlsu_tb;
     void'(make_strided(0, 2, 1, REGB / 4, 0, hole - 3 * 40 - 2, 40));
     void'(make_strided(1, 3, 1, REGB / 8, 0, hole - 2 * 72 - 4, 72));
     // negative stride walking into the hole
-    void'(make_strided(0, 1, 2, REGB, 1, hole + PAGE + 64'h20, -longint'(PAGE / 4)));
+    void'(make_strided(0, 1, 2, REGB, 0, hole + PAGE + 64'h20, -longint'(PAGE / 4)));
     // gather element 5 in the hole, then in the access-fault page
     random_targets(targets, REGB, SMALL_BASE, 4 * PAGE, 3, 0);
     targets[5] = hole + 64'h18;
@@ -1792,34 +1795,35 @@ module kok_vlsu_tb;
 
   // THROUGHPUT
   // Unit-stride loads and stores at LMUL=8, aligned, with a fixed 40-cycle
-  // line latency and every port ready. Loads are timed from the first line
-  // request to the last register written, stores from the first write to
-  // the last.
+  // line latency, every port ready and two commits a cycle. Loads are timed
+  // from the first register written to the last, which leaves the first
+  // round trip out, and stores from the first write to the last.
+  task automatic rate_setup();
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    flush_percent = 0;
+    min_latency   = 40;
+    max_latency   = 40;
+    commit_full   = 1;
+  endtask
+
   task automatic test_rates();
     int  lines;
     real load_rate;
     real store_rate;
     real target;
-    reset_model();
-    map_pages(0);
-    ready_percent = 100;
-    flush_percent = 0;
-    min_latency   = 40;
-    max_latency   = 40;
+    rate_setup();
     for (int i = 0; i < 16; i++) begin
       void'(make_insn(0, 3, 8, 8 * REGB / 8, 0, 0, BIG_BASE + longint'(i * 8 * REGB), 0));
     end
     lines = 16 * 8 * REGB / LINE_BYTES;
     run_test("unit_stride_load_rate");
-    load_rate = real'(lines) / real'(last_done - first_request + 1);
+    load_rate = real'(lines) * real'(registers_done - 1) / real'(registers_done)
+        / real'(last_done - first_done);
     $display("  load micro-ops refused %0d cycles, not offered %0d cycles", uop_waits, uop_gaps);
 
-    reset_model();
-    map_pages(0);
-    ready_percent = 100;
-    flush_percent = 0;
-    min_latency   = 40;
-    max_latency   = 40;
+    rate_setup();
     for (int i = 0; i < 16; i++) begin
       void'(make_insn(1, 3, 8, 8 * REGB / 8, 0, 0, BIG_BASE + longint'(i * 8 * REGB), 0));
     end
@@ -1832,6 +1836,20 @@ module kok_vlsu_tb;
     $display(
         "RATE unit-stride load %0.3f lines per cycle, store %0.3f lines per cycle, target %0.3f",
         load_rate, store_rate, target);
+
+    // Random 64-bit gather over 1 MB of 2M pages. The line buffer model
+    // answers every request as a miss after 40 cycles, so this is the
+    // unit's own rate, not the top-level gather figure.
+    rate_setup();
+    for (int i = 0; i < 8; i++) begin
+      longint unsigned targets[$];
+      random_targets(targets, 8 * REGB / 8, BIG_BASE, 1024 * 1024, 3, 0);
+      void'(make_indexed(0, 0, 3, 3, 8, 8 * REGB / 8, 0, BIG_BASE, targets));
+    end
+    run_test("gather_rate");
+    $display(
+        "RATE random 64-bit gather %0.3f elements per cycle",
+        real'(8 * 8 * REGB / 8) * real'(registers_done - 1) / real'(registers_done) / real'(last_done - first_done));
   endtask
 
   task automatic test_random(int count, int fault_pages, int ready, string name);
