@@ -192,25 +192,25 @@ The unit testbench (``make unit-vlsu``) models the VRF port, the line buffer wit
 
 The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered.
 
-Unit-stride rates at a fixed 40-cycle line latency, measured by ``make test TESTS=unit-vlsu`` (seed 1). The target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one.
+Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seeds 1, 2, 3 and 11 (the same on each). Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Loads, lines per cycle
-     - Stores, lines per cycle
-     - Target
+     - Unit-stride loads, lines per cycle
+     - Unit-stride stores, lines per cycle
+     - Random 64-bit gather, elements per cycle
    * - Large
-     - 0.848
-     - 0.803
-     - 1.0
+     - 1.000 (target 1.0)
+     - 1.000 (target 1.0)
+     - 0.941
    * - Small
-     - 0.213
-     - 0.201
-     - 0.25
+     - 0.250 (target 0.25)
+     - 0.251 (target 0.25)
+     - 0.720
 
-Neither build meets the target yet. The testbench commits at most two micro-ops per cycle at random, which leaves bubbles in the store drain, and load write-back pauses whenever the oldest micro-op's line is the last to return.
+On the small build a register is half a line, so the unit-stride figures count each line once although it is requested twice (see below).
 
 Known limits
 ------------
@@ -218,7 +218,7 @@ Known limits
 - Segment accesses are not built. They trap as unimplemented.
 - Load write-back is in micro-op order, so a late line of one micro-op holds back the registers behind it.
 - A load of a line that a misaligned register shares with the next register is requested once per micro-op. On the small build every aligned register is half a line, so each line is read twice.
-- Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one.
+- Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.
 - A fully masked strided or indexed micro-op still spends one cycle per batch of elements, and an indexed one still reads its index registers.

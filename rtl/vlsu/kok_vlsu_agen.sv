@@ -286,6 +286,7 @@ module kok_vlsu_agen
   logic   [LINE_BYTES-1:0] head_bytes;
   piece_t [    PIECES-1:0] head_pieces;
   logic                    egen_done;
+  logic                    egen_last;
   logic   [REG_OFFSET_W:0] g_fault_element;
   logic   [      XLEN-1:0] g_fault_address;
 
@@ -326,7 +327,8 @@ module kok_vlsu_agen
       .head_address    (head_address),
       .head_bytes      (head_bytes),
       .head_pieces     (head_pieces),
-      .done            (egen_done)
+      .done            (egen_done),
+      .last            (egen_last)
   );
 
   // LINE CANDIDATES
@@ -420,7 +422,7 @@ module kok_vlsu_agen
   logic   [         XLEN-1:0] fault_line_addr;
   fault_t                     new_fault;
 
-  assign finish = g_valid && (g_element ? egen_done && (g_skip || g_state == GEN_LOOKUP)
+  assign finish = g_valid && (g_element ? (egen_done || egen_last) && (g_skip || g_state == GEN_LOOKUP)
       : g_skip || ((g_pending & ~emit_lines) == '0 && g_state == GEN_LOOKUP));
   assign finish_fault = g_valid && (g_state == GEN_FAULT) && egen_done;
   assign completing = (finish || finish_fault) && !report_busy && !squash;

@@ -44,7 +44,8 @@ module kok_vlsu_egen
     output logic   [      XLEN-1:0] head_address,  // first byte of the head part
     output logic   [LINE_BYTES-1:0] head_bytes,
     output piece_t [    PIECES-1:0] head_pieces,
-    output logic                    done
+    output logic                    done,
+    output logic                    last           // done after this consume
 );
 
   localparam int unsigned E = ELEMS_PER_CYCLE;
@@ -212,7 +213,13 @@ module kok_vlsu_egen
   // leaves, so a register boundary costs no cycle.
   assign load_work = a_busy && a_indexed && !a_finished && a_regs_left != '0 && buffered != '0
       && (work_left == '0 || (a_form && work_left == LOCAL_W'(E)));
-  assign buffer_pop = load_work || (a_busy && a_finished && a_regs_left != '0 && buffered != '0);
+  // The first index register is taken as the micro-op starts when it is
+  // already buffered.
+  logic start_load;
+
+  assign start_load = start && start_indexed && start_regs != '0 && buffered != '0;
+  assign buffer_pop = start_load || load_work
+      || (a_busy && a_finished && a_regs_left != '0 && buffered != '0);
 
   always_ff @(posedge clk) begin
     if (rst || squash) begin
@@ -227,7 +234,7 @@ module kok_vlsu_egen
         a_busy    <= 1'b1;
         a_stopped <= start_skip;
         a_active  <= start_active;
-        work_left <= '0;
+        work_left <= start_load ? start_per_reg : '0;
       end else begin
         if (stop) a_stopped <= 1'b1;
         if (a_form) begin
@@ -250,8 +257,8 @@ module kok_vlsu_egen
       a_multiple     <= start_multiple;
       a_step         <= start_stride << E_LOG;
       a_span         <= start_stride << (VLENB_LOG - 32'(start_eew));
-      a_regs_left    <= start_indexed ? start_regs : '0;
-      a_first_reg    <= 1'b1;
+      a_regs_left    <= start_indexed ? start_regs - (UOP_IDX_W + 1)'(start_load) : '0;
+      a_first_reg    <= !start_load;
       a_per_reg      <= start_per_reg;
       a_index_eighth <= start_index_eighth;
     end else begin
@@ -278,7 +285,8 @@ module kok_vlsu_egen
   assign work_shifted = work >> (8 * E << a_index_eew);
 
   always_ff @(posedge clk) begin
-    if (load_work) work <= work_loaded;
+    if (start_load) work <= buffer_image[buffer_head] >> (VLENB * start_index_eighth);
+    else if (load_work) work <= work_loaded;
     else if (a_form) work <= work_shifted;
   end
 
@@ -434,5 +442,6 @@ module kok_vlsu_egen
   end
 
   assign done = !a_busy && (b_parts == '0);
+  assign last = consume_last && (!a_busy || (a_finished && a_regs_left == '0));
 
 endmodule

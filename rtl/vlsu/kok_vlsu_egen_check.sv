@@ -21,7 +21,8 @@ module kok_vlsu_egen_check
     input logic                  consume,
     input logic                  head_valid,
     input logic                  start,
-    input logic                  done
+    input logic                  done,
+    input logic                  last
 );
 
   // INDEX FETCH
@@ -48,7 +49,7 @@ module kok_vlsu_egen_check
   assert property (@(posedge clk) disable iff (rst) consume |-> head_valid);
 
   a_start_when_done :
-  assert property (@(posedge clk) disable iff (rst) start |-> done);
+  assert property (@(posedge clk) disable iff (rst) start |-> done || last);
 
 endmodule
 
@@ -70,5 +71,6 @@ bind kok_vlsu_egen kok_vlsu_egen_check u_egen_check (
     .consume      (consume),
     .head_valid   (head_valid),
     .start        (start),
-    .done         (done)
+    .done         (done),
+    .last         (last)
 );
