@@ -34,6 +34,33 @@ Structure
      - ``kok_vlsu``
      - VRF read arbiter, registered commit count, commit order ring, status and busy registers
 
+Micro-op fields
+---------------
+
+The unit reads these fields of each memory micro-op. Whole-register and mask accesses arrive as unit-stride micro-ops with their evl in ``vl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``mop``, ``umop``
+     - access kind, and fault-only-first trimming
+   * - ``dst_eew``
+     - data EEW, for loads and stores alike
+   * - ``src_eew``
+     - index EEW of an indexed access
+   * - ``scalar``, ``scalar2``
+     - base address and stride
+   * - ``vl``, ``vstart``, ``elem_base``
+     - active element range, and the first element of the micro-op's register
+   * - ``first``, ``last``, ``index``
+     - instruction boundaries, the ``v0`` reload and the ``mem_done`` count
+   * - ``pdst``, ``pold``, ``psrc3``, ``pmask``
+     - destination, old destination, store data and ``v0``
+   * - ``group_count``, ``pgroup``
+     - the index registers holding this micro-op's indices, in order
+
 Normal operation
 ----------------
 
@@ -142,7 +169,7 @@ Sizes
 Verification
 ------------
 
-The unit testbench (``make unit-vlsu``) models the VRF port, the line buffer with random latency, out-of-order responses, random ready and read errors, the MMU with 4K and 2M pages and D-bit updates, and an in-order commit with squash after a trap. Its reference computes the address of every element from the base, stride or index alone. It checks every load register against an element-wise reference executed at commit and final memory. Unit-stride store writes are checked line by line (line, strobes and data, in order). Every written byte is also checked against the list of values that committed stores gave that address, in program and element order: a write must carry a value at or after the last one matched, so no byte is ever written out of element order, while a value that a later element overwrites may be merged away. Directed tests check that their scenario occurred, read from inside the unit.
+The unit testbench (``make unit-vlsu``) offers the first micro-op of every test in the first cycle after reset. It models the VRF port, the line buffer with random latency, out-of-order responses, random ready and read errors, the MMU with 4K and 2M pages and D-bit updates, and an in-order commit with squash after a trap. Its reference computes the address of every element from the base, stride or index alone. It checks every load register against an element-wise reference executed at commit and final memory. Unit-stride store writes are checked line by line (line, strobes and data, in order). Every written byte is also checked against the list of values that committed stores gave that address, in program and element order: a write must carry a value at or after the last one matched, so no byte is ever written out of element order, while a value that a later element overwrites may be merged away. Directed tests check that their scenario occurred, read from inside the unit.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +214,8 @@ The unit testbench (``make unit-vlsu``) models the VRF port, the line buffer wit
      - strided element split across a page into a hole, negative stride into a hole, gather and scatter faults at element 5, a masked-off element in a hole
    * - ``random_elements``, ``random_elements_faults``
      - 200 and 300 random unit-stride, strided and indexed instructions, with backpressure and faults
+   * - ``reset_mid_traffic``, ``after_reset_at_*``
+     - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
      - 16 aligned LMUL=8 EEW 64 loads, then stores, at a fixed 40-cycle latency with every port ready, printed as lines per cycle
 

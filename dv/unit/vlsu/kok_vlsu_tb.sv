@@ -1291,6 +1291,10 @@ module kok_vlsu_tb;
     bit finished;
     test_name = name;
     reset_dut(3);
+    // the first micro-op is offered in the first cycle after reset
+    present_next();
+    n_uop_valid = uop_presented;
+    drive();
     start = cycle;
     last_progress = cycle;
     finished = 0;
@@ -1808,6 +1812,40 @@ module kok_vlsu_tb;
     commit_full   = 1;
   endtask
 
+  // RESET IN MID-TRAFFIC
+  // A random program is cut off by a reset while reads, writes, index
+  // fetches and translations are in flight. Memory and the MMU are reset
+  // with the unit, so their outstanding answers are dropped, and a second
+  // program must then run exactly as from a clean start.
+  task automatic test_reset_mid_traffic(int cut);
+    reset_model();
+    map_pages(0);
+    max_latency = 60;
+    random_element_program(120);
+    test_name = "reset_mid_traffic";
+    reset_dut(3);
+    for (int c = 0; c < cut; c++) begin
+      @(negedge clk);
+      step();
+      @(posedge clk);
+      #1;
+      drive();
+    end
+    if (errors != 0 || ld_requests == 0 || st_writes == 0 || rob_list.size() == 0) begin
+      $display("FAIL %s before the reset at cycle %0d (%0d errors, %0d reads, %0d writes)",
+               test_name, cut, errors, ld_requests, st_writes);
+      failed++;
+    end else begin
+      $display("PASS %s, reset at cycle %0d with %0d micro-ops in flight", test_name, cut,
+               rob_list.size());
+      passed++;
+    end
+    reset_model();
+    map_pages(2);
+    random_element_program(150);
+    run_test($sformatf("after_reset_at_%0d", cut));
+  endtask
+
   task automatic test_rates();
     int  lines;
     real load_rate;
@@ -1894,6 +1932,8 @@ module kok_vlsu_tb;
     test_element_faults();
     test_random_elements(200, 0, 85, "random_elements");
     test_random_elements(300, 3, 50, "random_elements_faults");
+    test_reset_mid_traffic(700);
+    test_reset_mid_traffic(1500);
     test_rates();
 
     $display("unit-vlsu: %0d passed, %0d failed", passed, failed);
