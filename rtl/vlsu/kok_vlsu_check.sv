@@ -7,8 +7,12 @@ module kok_vlsu_check
     input logic squash,
     input logic [1:0] commit_mem,
 
-    input logic mem_uop_valid,
-    input logic mem_uop_ready,
+    input logic               mem_uop_valid,
+    input logic               mem_uop_ready,
+    input mop_e               mem_uop_mop,
+    input logic               mem_uop_group_valid,
+    input logic [UOP_IDX_W:0] mem_uop_group_count,
+    input logic               mem_uop_first_index,  // pgroup_valid[0]
 
     input logic              rd_valid,
     input logic              rd_ready,
@@ -75,6 +79,13 @@ module kok_vlsu_check
   // NO TRANSFER IN RESET
   a_no_uop_in_reset :
   assert property (@(posedge clk) rst |-> !mem_uop_ready);
+
+  // MICRO-OP FORMAT
+  // An indexed micro-op without its index registers could never finish.
+  a_indexed_has_group :
+  assert property (@(posedge clk) disable iff (rst)
+      mem_uop_valid && mem_uop_mop inside {MOP_INDEX_UNORD, MOP_INDEX_ORD}
+      |-> mem_uop_group_valid && mem_uop_group_count != '0 && mem_uop_first_index);
 
   // HANDSHAKE STABILITY
   // Requests may be withdrawn only around a squash.
@@ -155,41 +166,45 @@ module kok_vlsu_check
 endmodule
 
 bind kok_vlsu kok_vlsu_check u_vlsu_check (
-    .clk            (clk),
-    .rst            (rst),
-    .squash         (ctrl.squash),
-    .commit_mem     (ctrl.commit_mem),
-    .mem_uop_valid  (mem_uop.valid),
-    .mem_uop_ready  (mem_uop.ready),
-    .rd_valid       (vrf.rd_valid),
-    .rd_ready       (vrf.rd_ready),
-    .rd_preg        (vrf.rd_preg),
-    .rd_beat        (vrf.rd_beat),
-    .wr_valid       (vrf.wr_valid),
-    .wr_ready       (vrf.wr_ready),
-    .wr_preg        (vrf.wr_preg),
-    .wr_beat        (vrf.wr_beat),
-    .wr_data        (vrf.wr_data),
-    .wr_strb        (vrf.wr_strb),
-    .ld_valid       (lbuf.ld_valid),
-    .ld_ready       (lbuf.ld_ready),
-    .ld_line        (lbuf.ld_line),
-    .ld_tag         (lbuf.ld_tag),
-    .rsp_valid      (lbuf.rsp_valid),
-    .rsp_tag        (lbuf.rsp_tag),
-    .st_valid       (lbuf.st_valid),
-    .st_ready       (lbuf.st_ready),
-    .st_line        (lbuf.st_line),
-    .st_data        (lbuf.st_data),
-    .st_strb        (lbuf.st_strb),
-    .mmu_req_valid  (mmu_req_valid),
-    .mmu_req_ready  (mmu_req_ready),
-    .mmu_req_vpn    (mmu_req_vpn),
-    .mmu_req_store  (mmu_req_store),
-    .mmu_resp_valid (mmu_resp_valid),
-    .mmu_flush_valid(mmu_flush_valid),
-    .mmu_flush_ready(mmu_flush_ready),
-    .vlsu_idle      (ctrl.vlsu_idle),
-    .loads_pending  (status_loads_pending),
-    .stores_pending (status_stores_pending)
+    .clk                (clk),
+    .rst                (rst),
+    .squash             (ctrl.squash),
+    .commit_mem         (ctrl.commit_mem),
+    .mem_uop_valid      (mem_uop.valid),
+    .mem_uop_ready      (mem_uop.ready),
+    .mem_uop_mop        (mem_uop.ruop.uop.mop),
+    .mem_uop_group_valid(mem_uop.ruop.uop.group_valid),
+    .mem_uop_group_count(mem_uop.ruop.uop.group_count),
+    .mem_uop_first_index(mem_uop.ruop.pgroup_valid[0]),
+    .rd_valid           (vrf.rd_valid),
+    .rd_ready           (vrf.rd_ready),
+    .rd_preg            (vrf.rd_preg),
+    .rd_beat            (vrf.rd_beat),
+    .wr_valid           (vrf.wr_valid),
+    .wr_ready           (vrf.wr_ready),
+    .wr_preg            (vrf.wr_preg),
+    .wr_beat            (vrf.wr_beat),
+    .wr_data            (vrf.wr_data),
+    .wr_strb            (vrf.wr_strb),
+    .ld_valid           (lbuf.ld_valid),
+    .ld_ready           (lbuf.ld_ready),
+    .ld_line            (lbuf.ld_line),
+    .ld_tag             (lbuf.ld_tag),
+    .rsp_valid          (lbuf.rsp_valid),
+    .rsp_tag            (lbuf.rsp_tag),
+    .st_valid           (lbuf.st_valid),
+    .st_ready           (lbuf.st_ready),
+    .st_line            (lbuf.st_line),
+    .st_data            (lbuf.st_data),
+    .st_strb            (lbuf.st_strb),
+    .mmu_req_valid      (mmu_req_valid),
+    .mmu_req_ready      (mmu_req_ready),
+    .mmu_req_vpn        (mmu_req_vpn),
+    .mmu_req_store      (mmu_req_store),
+    .mmu_resp_valid     (mmu_resp_valid),
+    .mmu_flush_valid    (mmu_flush_valid),
+    .mmu_flush_ready    (mmu_flush_ready),
+    .vlsu_idle          (ctrl.vlsu_idle),
+    .loads_pending      (status_loads_pending),
+    .stores_pending     (status_stores_pending)
 );
