@@ -251,3 +251,5 @@ Known limits
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.
 - A fully masked strided or indexed micro-op still spends one cycle per batch of elements, and an indexed one still reads its index registers.
+- ``v0`` is held for one instruction. The next masked instruction reads it again even when it names the same physical register.
+- The element path has not been through synthesis. Its longest paths are the head selection of the coalescing stage into the micro-TLB lookup and on to the end of the micro-op, and the piece extraction from the store address queue output to ``st_data``.
