@@ -64,7 +64,7 @@ The unit reads these fields of each memory micro-op. Whole-register and mask acc
 Normal operation
 ----------------
 
-The memory queue sees ``mem_uop.ready`` taken from a single skid register, so no stall inside the unit reaches the issue unit in the same cycle. A micro-op spends one cycle in the entry stage when it is unmasked. The first masked micro-op of an instruction reads both beats of ``v0`` through the VRF port, once ``mem_uop.written`` shows ``v0`` written, and the image is held for the later micro-ops of the same instruction. The mask stage turns the mask bits, ``vstart``, ``vl`` and the element width into one active bit per register byte, and shifts that byte mask into line order. Register byte *j* of micro-op *k* lives at virtual address ``rs1 + k*VLENB + j``, so a register spans at most three lines on the large build and two on the small one.
+The memory queue sees ``mem_uop.ready`` taken from a single skid register, so no stall inside the unit reaches the issue unit in the same cycle. A micro-op spends one cycle in the entry stage when it is unmasked. A masked micro-op reads both beats of ``v0`` through the VRF port, once ``mem_uop.written`` shows ``v0`` written, unless the image already held came from the same physical register. The image is dropped as soon as ``written`` shows that register low, because a physical register changes only after it has been freed and allocated again. A loop that keeps its mask in ``v0`` therefore reads it once. The mask stage turns the mask bits, ``vstart``, ``vl`` and the element width into one active bit per register byte, and shifts that byte mask into line order. Register byte *j* of micro-op *k* lives at virtual address ``rs1 + k*VLENB + j``, so a register spans at most three lines on the large build and two on the small one.
 
 The generation stage walks the lines that hold at least one active byte, in address order, which is element order for unit-stride accesses. It looks up two lines per cycle on the large build and one on the small one (``UNIT_LINES_PER_CYCLE``). Stores generate one line per cycle on both builds. Every generated line takes a load tag or a store address queue entry in the same cycle, and is written into its queue one cycle later together with its physical line address.
 
@@ -197,7 +197,9 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
    * - ``load_tags_full``
      - long read latency until every load tag is in use (large build only, because the small build runs out of load queue entries first)
    * - ``random_*``
-     - 200 to 300 random unit-stride instructions with backpressure, faults and errors
+     - 200 to 300 random unit-stride instructions with backpressure, faults and errors, half of the masked ones sharing one ``v0`` register
+   * - ``v0_held_across_instructions``
+     - masked loads, stores and strided stores that share one ``v0`` register, with unmasked loads between, read it once
    * - ``whole_register_and_mask``
      - whole-register accesses of 1 to 8 registers and ``vlm.v``/``vsm.v`` in the micro-op form the sequencer sends
    * - ``strided_negative_zero_odd``
@@ -251,5 +253,4 @@ Known limits
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.
 - A fully masked strided or indexed micro-op still spends one cycle per batch of elements, and an indexed one still reads its index registers.
-- ``v0`` is held for one instruction. The next masked instruction reads it again even when it names the same physical register.
 - The element path has not been through synthesis. Its longest paths are the head selection of the coalescing stage into the micro-TLB lookup and on to the end of the micro-op, and the piece extraction from the store address queue output to ``st_data``.

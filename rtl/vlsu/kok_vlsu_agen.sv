@@ -159,9 +159,21 @@ module kok_vlsu_agen
   end
 
   // ENTRY
-  // v0 is read once per instruction and held for its later micro-ops.
-  logic mask_reread;
-  assign mask_reread = entering.uop.mask_valid && (entering.uop.first || e_got != 2'b11);
+  // The v0 image is kept with the physical register it was read from and
+  // used again while that register keeps its contents. A register changes
+  // only after it is freed and allocated again, which clears its written
+  // bit, so the image is dropped whenever that bit is seen low.
+  logic [PREG_W-1:0] held_pmask;
+  logic              mask_reread;
+  logic              mask_dropped;
+
+  assign mask_reread = entering.uop.mask_valid && !(e_got == 2'b11 && entering.pmask == held_pmask);
+  assign mask_dropped = !written[held_pmask] && !(e_valid && e_uop.uop.mask_valid);
+
+  always_ff @(posedge clk) begin
+    if (rst) held_pmask <= '0;
+    else if (e_take && mask_reread) held_pmask <= entering.pmask;
+  end
 
   assign e_ready = !e_uop.uop.mask_valid || (e_got == 2'b11);
   assign e_advance = e_valid && e_ready && (!m_valid || m_advance);
@@ -184,7 +196,7 @@ module kok_vlsu_agen
       end
       if (mask_rd_valid && mask_rd_ready) e_asked[mask_rd_beat] <= 1'b1;
       if (mask_data_valid) e_got[mask_data_beat] <= 1'b1;
-      if (e_take && mask_reread) begin
+      if ((e_take && mask_reread) || mask_dropped) begin
         e_asked <= '0;
         e_got   <= '0;
       end

@@ -175,6 +175,7 @@ module kok_vlsu_tb;
     int issued;
     int committed;
     int mask_reg;
+    bit mask_shared;  // v0 register kept by the test, as in a loop
   endclass
 
   class uop_c;
@@ -194,6 +195,10 @@ module kok_vlsu_tb;
   endclass
 
   insn_c insns[$];
+  int mask_sharing;  // percent of masked instructions that share one v0 register
+  int shared_mask_reg;
+  byte unsigned shared_v0[REGB];
+  int mask_reads;  // v0 beats read by the unit
   uop_c rob_list[$];
   int next_insn;
   int next_uop;
@@ -432,6 +437,7 @@ module kok_vlsu_tb;
 
   function automatic void count_scenarios();
     record_writeback();
+    if (dut.u_agen.mask_rd_valid && dut.u_agen.mask_rd_ready) mask_reads++;
     if (dut.u_ldreq.requested[dut.u_ldreq.send_tag] && dut.u_ldreq.wait_valid[dut.u_ldreq.send_tag]
         && dut.u_ldreq.store_outstanding && dut.u_ldreq.send_ptr != dut.u_ldreq.tail) begin
       load_waits++;
@@ -708,8 +714,18 @@ module kok_vlsu_tb;
       insn.issued = 0;
       insn.committed = 0;
       insn.mask_reg = -1;
+      insn.mask_shared = insn.masked && $urandom_range(99) < mask_sharing;
+      if (insn.mask_shared) begin
+        if (shared_mask_reg < 0) begin
+          shared_mask_reg = take_reg();
+          fill_reg(shared_mask_reg, $urandom_range(6));
+          for (int j = 0; j < REGB; j++) vrf_bytes[shared_mask_reg][j] = shared_v0[j];
+        end
+        insn.mask_reg = shared_mask_reg;
+        for (int j = 0; j < REGB; j++) insn.v0[j] = shared_v0[j];
+      end
       predict(insn);
-      if (insn.masked) begin
+      if (insn.masked && !insn.mask_shared) begin
         insn.mask_reg = take_reg();
         fill_reg(insn.mask_reg, $urandom_range(6));
         for (int j = 0; j < REGB; j++) vrf_bytes[insn.mask_reg][j] = insn.v0[j];
@@ -916,7 +932,7 @@ module kok_vlsu_tb;
       else release_reg(u.pold);
       check_load(u);
       if (u.insn.committed == u.insn.uops) begin
-        release_reg(u.insn.mask_reg);
+        if (!u.insn.mask_shared) release_reg(u.insn.mask_reg);
         foreach (u.insn.index_regs[r]) release_reg(u.insn.index_regs[r]);
         if (u.insn.stopped && u.insn.trim) trims++;
         if (u.insn.stopped && !u.insn.trim) begin
@@ -1060,7 +1076,7 @@ module kok_vlsu_tb;
         release_reg(u.pdst);
       end
       if (u.k == 0) begin
-        release_reg(u.insn.mask_reg);
+        if (!u.insn.mask_shared) release_reg(u.insn.mask_reg);
         foreach (u.insn.index_regs[r]) release_reg(u.insn.index_regs[r]);
       end
     end
@@ -1087,6 +1103,10 @@ module kok_vlsu_tb;
     ref_memory.delete();
     byte_values.delete();
     byte_matched.delete();
+    mask_sharing = 0;
+    shared_mask_reg = -1;
+    mask_reads = 0;
+    for (int j = 0; j < REGB; j++) shared_v0[j] = 8'($urandom);
     ld_requests = 0;
     st_writes = 0;
     registers_done = 0;
@@ -1527,6 +1547,26 @@ module kok_vlsu_tb;
     run_test("vl_vstart_mask_edges");
   endtask
 
+  // V0 HELD ACROSS INSTRUCTIONS
+  // Masked instructions that name the same v0 register read it once, with
+  // unmasked instructions in between.
+  task automatic test_v0_held();
+    reset_model();
+    map_pages(0);
+    mask_sharing = 100;
+    for (int i = 0; i < 6; i++) begin
+      longint unsigned targets[$];
+      void'(make_insn(
+          i % 2, i % 4, 2, 2 * REGB >> (i % 4), 0, 1, SMALL_BASE + longint'(i * 64'h400), 0
+      ));
+      void'(make_insn(0, 0, 1, REGB, 0, 0, SMALL_BASE + longint'(i * 64'h400 + 64'h200), 0));
+      void'(make_strided(1, 2, 1, REGB / 4, 1, SMALL_BASE + longint'(i * 64'h400 + 64'h8000), 12));
+    end
+    run_test("v0_held_across_instructions");
+    require(mask_reads == 2, $sformatf("v0 was read %0d times, expected both beats once", mask_reads
+            ));
+  endtask
+
   // WHOLE-REGISTER AND MASK ACCESSES
   // The sequencer sends these as unit-stride micro-ops with vl = evl, EEW 8
   // and vl = ceil(vl / 8) for vlm.v and vsm.v, and no mask.
@@ -1793,6 +1833,7 @@ module kok_vlsu_tb;
     reset_model();
     map_pages(fault_pages);
     ready_percent = ready;
+    mask_sharing  = 50;
     random_element_program(count);
     run_test(name);
   endtask
@@ -1894,6 +1935,7 @@ module kok_vlsu_tb;
     reset_model();
     map_pages(fault_pages);
     ready_percent = ready;
+    mask_sharing  = 50;
     if (fault_pages > 0) begin
       bad_lines[(64'h8_0000+1*7+3)*64+5] = 1;
     end
@@ -1924,6 +1966,7 @@ module kok_vlsu_tb;
     test_random(200, 0, 40, "random_backpressure");
     test_random(300, 3, 75, "random_faults");
     test_whole_and_mask();
+    test_v0_held();
     test_strided();
     test_gather_eew();
     test_index_emul8();
