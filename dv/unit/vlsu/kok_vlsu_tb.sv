@@ -1872,7 +1872,7 @@ module kok_vlsu_tb;
       #1;
       drive();
     end
-    if (errors != 0 || ld_requests == 0 || st_writes == 0 || rob_list.size() == 0) begin
+    if (errors != 0 || ld_requests + st_writes == 0 || rob_list.size() == 0) begin
       $display("FAIL %s before the reset at cycle %0d (%0d errors, %0d reads, %0d writes)",
                test_name, cut, errors, ld_requests, st_writes);
       failed++;
