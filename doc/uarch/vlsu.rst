@@ -113,7 +113,7 @@ Ordering rules
    * - Two elements of one ordered or unordered indexed store on the same bytes
      - Written in element order. When both fall in one request, the write carries the later element's bytes
 
-We keep the youngest store queue index per filter line instead of a count of undrained stores. Writes are acknowledged in order, so the entry is free exactly when that store retires, and a load that waits for it has also waited for every older store to the line. The check is made when the load line is translated, because only then does the filter hold exactly the older stores.
+We keep the youngest store queue index per filter line instead of a count of undrained stores. Writes are acknowledged in order, so the entry is free exactly when that store retires, and a load that waits for it has also waited for every older store to the line. The check is made when the load line is translated, because only then does the filter hold exactly the older stores. The store side compares the load send pointer with each store's mark every cycle and keeps the result once it holds, because the load tag ring can wrap past a mark while the store waits to drain.
 
 Faults
 ------
