@@ -593,6 +593,18 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Unit-stride stores
      - ``vse8.v``, ``vse16.v``, ``vse32.v``, ``vse64.v``
      - masked or unmasked, ``nf`` = 0
+   * - Fault-only-first loads
+     - ``vle8ff.v``, ``vle16ff.v``, ``vle32ff.v``, ``vle64ff.v``
+     - masked or unmasked, ``nf`` = 0
+   * - Whole-register loads and stores
+     - ``vl1re8.v`` to ``vl8re64.v``, ``vs1r.v`` to ``vs8r.v``
+     - every register count
+   * - Mask loads and stores
+     - ``vlm.v``, ``vsm.v``
+     -
+   * - Strided loads and stores
+     - ``vlse8.v`` to ``vlse64.v``, ``vsse8.v`` to ``vsse64.v``
+     - masked or unmasked, ``nf`` = 0
    * - Add and subtract
      - ``vadd``, ``vsub``, ``vrsub``
      - .vv, .vx, .vi where RVV defines them
