@@ -86,8 +86,7 @@ package kok_seq_pkg;
       OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
       OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV, OP_MV_X_S:
       return 1'b1;
-      OP_LOAD, OP_STORE:
-      return fields == 3'd0 && (mop == MOP_UNIT || (mop == MOP_STRIDE && umop == UMOP_NORMAL));
+      OP_LOAD, OP_STORE: return fields == 3'd0 && (mop == MOP_UNIT || umop == UMOP_NORMAL);
       default: return 1'b0;
     endcase
   endfunction
