@@ -605,6 +605,9 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Strided loads and stores
      - ``vlse8.v`` to ``vlse64.v``, ``vsse8.v`` to ``vsse64.v``
      - masked or unmasked, ``nf`` = 0
+   * - Indexed loads and stores
+     - ``vluxei*.v``, ``vloxei*.v``, ``vsuxei*.v``, ``vsoxei*.v``, index EEW 8 to 64
+     - masked or unmasked, ``nf`` = 0
    * - Add and subtract
      - ``vadd``, ``vsub``, ``vrsub``
      - .vv, .vx, .vi where RVV defines them
