@@ -108,12 +108,12 @@ package kok_seq_pkg;
   localparam logic ENABLE_MASK_SCALAR = 1'b0;  // vcpop.m, vfirst.m
   localparam logic ENABLE_MASK_PREFIX = 1'b0;  // vmsbf, vmsif, vmsof, viota
   localparam logic ENABLE_WHOLE_MOVE = 1'b0;  // vmv<nr>r.v
-  localparam logic ENABLE_STRIDED = 1'b0;  // vlse, vsse
-  localparam logic ENABLE_INDEXED = 1'b0;  // vluxei, vloxei, vsuxei, vsoxei
+  localparam logic ENABLE_STRIDED = 1'b1;  // vlse, vsse
+  localparam logic ENABLE_INDEXED = 1'b1;  // vluxei, vloxei, vsuxei, vsoxei
   localparam logic ENABLE_SEGMENT = 1'b0;  // more than one field
-  localparam logic ENABLE_WHOLE_MEMORY = 1'b0;  // vl<nr>re, vs<nr>r
-  localparam logic ENABLE_MASK_MEMORY = 1'b0;  // vlm, vsm
-  localparam logic ENABLE_FAULT_FIRST = 1'b0;  // vle<eew>ff
+  localparam logic ENABLE_WHOLE_MEMORY = 1'b1;  // vl<nr>re, vs<nr>r
+  localparam logic ENABLE_MASK_MEMORY = 1'b1;  // vlm, vsm
+  localparam logic ENABLE_FAULT_FIRST = 1'b1;  // vle<eew>ff
 
   function automatic logic memory_implemented(mop_e mop, umop_e umop, logic [2:0] fields);
     logic result;

@@ -17,7 +17,10 @@ module kok_vlsu_stq
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          sq_taken,
     input  logic                          line_valid,
+    // the index flag belongs to load requests
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gen_line_t                     line,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          line_store,
     output logic                          room,
     output logic                          sq_free,
@@ -70,10 +73,11 @@ module kok_vlsu_stq
   logic [SMQ_DEPTH-1:0] gen_done;
   logic [PREG_W-1:0] pdata[SMQ_DEPTH];
   logic [SQ_PTR_W-1:0] first_sq[SMQ_DEPTH];
-  logic [LINE_COUNT_W-1:0] lines[SMQ_DEPTH];
+  logic [REQ_COUNT_W-1:0] lines[SMQ_DEPTH];
   logic [VLENB-1:0] bytes[SMQ_DEPTH];
   logic [LINE_OFFSET_W-1:0] offset[SMQ_DEPTH];
   logic [TAG_PTR_W-1:0] load_mark[SMQ_DEPTH];  // load tags taken before this store
+  logic [SMQ_DEPTH-1:0] loads_sent;  // every load tag before the mark has been sent
 
   logic [SMQ_IDX_W-1:0] tail_idx;
   logic [SMQ_IDX_W-1:0] last_idx;
@@ -83,6 +87,20 @@ module kok_vlsu_stq
   assign last_idx = tail_idx - 1'b1;
   assign room = (tail - head) < PTR_W'(SMQ_DEPTH);
   assign commit_next = commit_ptr + PTR_W'(stores_committed);
+
+  // The send pointer is compared with each mark every cycle and the result
+  // kept, because the tag ring may wrap past a mark while the store waits.
+  // Until the flag is set, the mark lies within one ring of the send pointer.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loads_sent <= '0;
+    end else begin
+      for (int unsigned e = 0; e < SMQ_DEPTH; e++) begin
+        if ((tag_tail_ptr - load_send_ptr) <= (tag_tail_ptr - load_mark[e])) loads_sent[e] <= 1'b1;
+      end
+      if (start_valid && start.store) loads_sent[tail_idx] <= 1'b0;
+    end
+  end
 
   // STORE ADDRESS QUEUE
   logic [SQ_PTR_W-1:0] sq_tail;  // allocated
@@ -94,6 +112,8 @@ module kok_vlsu_stq
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
     logic [LINE_IDX_W-1:0]  index;
+    logic                   element;
+    piece_t [PIECES-1:0]    pieces;
   } sq_entry_t;
 
   sq_entry_t sq_rd_data;
@@ -106,6 +126,8 @@ module kok_vlsu_stq
   assign push = line_valid && line_store && !squash;
   assign sq_wr_data.line = line.line;
   assign sq_wr_data.index = line.index;
+  assign sq_wr_data.element = line.element;
+  assign sq_wr_data.pieces = line.pieces;
   assign sq_free = (sq_tail - sq_retire) < SQ_PTR_W'(STORE_QUEUE);
   assign retire_ptr = sq_retire;
   assign tail_ptr = sq_tail;
@@ -176,30 +198,44 @@ module kok_vlsu_stq
   end
 
   // DRAIN DATA READ
+  // Two register images are fetched ahead of the send stage, so the reads
+  // of the next micro-op overlap the writes of the current one.
   logic [SMQ_IDX_W-1:0] fetch_idx;
   logic fetch_entry;
   logic fetch_beat;
-  logic [1:0] fetch_got;
-  logic fetch_busy;  // reads issued for the image
-  logic [DLEN-1:0] fetch_data[BEATS];
+  logic fetch_ask;
+  logic [1:0] slot_used;
+  logic [1:0] slot_got[2];
+  logic [DLEN-1:0] slot_data[2][BEATS];
+  logic [SMQ_IDX_W-1:0] slot_idx[2];
+  logic alloc_slot;
+  logic fill_slot;
+  logic send_slot;
   logic [SMQ_IDX_W-1:0] image_idx;
   logic fetch_complete;
   logic send_load;
 
   assign fetch_idx = fetch_ptr[SMQ_IDX_W-1:0];
   assign fetch_entry = (fetch_ptr != commit_ptr) && gen_done[fetch_idx];
-  assign drain_rd_valid = fetch_entry && !fetch_busy && written[pdata[fetch_idx]]
-      && (lines[fetch_idx] != '0);
+  assign drain_rd_valid = fetch_entry && (fetch_beat || !slot_used[alloc_slot])
+      && written[pdata[fetch_idx]] && (lines[fetch_idx] != '0);
   assign drain_rd_preg = pdata[fetch_idx];
   assign drain_rd_beat = fetch_beat;
-  assign fetch_complete = fetch_busy && (fetch_got == 2'b11);
+  assign fetch_ask = drain_rd_valid && drain_rd_ready;
+  assign image_idx = slot_idx[send_slot];
+  // The second beat is taken as it arrives, which saves a cycle per image.
+  logic second_arriving;
+
+  assign second_arriving = drain_data_valid && drain_data_beat && (fill_slot == send_slot);
+  assign fetch_complete = slot_used[send_slot] && slot_got[send_slot][0]
+      && (slot_got[send_slot][1] || second_arriving);
 
   // SEND STAGE
   logic s_valid;
   logic [SMQ_IDX_W-1:0] s_idx;
   logic [8*SPAN_BYTES-1:0] s_data;
   logic [SPAN_BYTES-1:0] s_strb;
-  logic [LINE_COUNT_W-1:0] s_left;  // address entries not yet read
+  logic [REQ_COUNT_W-1:0] s_left;  // address entries not yet read
   logic s_entry_valid;  // sq_rd_data holds the current entry
   logic s_order_ok;
   logic [LINE_BYTES-1:0] s_line_strb;
@@ -209,33 +245,42 @@ module kok_vlsu_stq
   logic s_done;
   logic skip_empty;
 
-  // an entry with no lines reads no data and passes straight to the send stage
-  assign skip_empty = fetch_entry && !fetch_busy && (lines[fetch_idx] == '0)
-      && (!s_valid || s_done);
+  // An entry with no lines reads no data and passes straight to the send
+  // stage once every older image has left.
+  assign skip_empty = fetch_entry && !fetch_beat && (slot_used == '0)
+      && (lines[fetch_idx] == '0) && (!s_valid || s_done);
 
   assign send_load = fetch_complete && (!s_valid || s_done);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fetch_beat <= 1'b0;
-      fetch_got  <= '0;
-      fetch_busy <= 1'b0;
+      slot_used  <= '0;
+      slot_got   <= '{default: '0};
+      alloc_slot <= 1'b0;
+      fill_slot  <= 1'b0;
+      send_slot  <= 1'b0;
     end else begin
-      if (drain_rd_valid && drain_rd_ready) begin
+      if (fetch_ask) begin
         fetch_beat <= !fetch_beat;
-        if (fetch_beat) fetch_busy <= 1'b1;
+        slot_used[alloc_slot] <= 1'b1;
+        if (fetch_beat) alloc_slot <= !alloc_slot;
       end
-      if (drain_data_valid) fetch_got[drain_data_beat] <= 1'b1;
+      if (drain_data_valid) begin
+        slot_got[fill_slot][drain_data_beat] <= 1'b1;
+        if (drain_data_beat) fill_slot <= !fill_slot;
+      end
       if (send_load) begin
-        fetch_busy <= 1'b0;
-        fetch_got  <= '0;
+        slot_used[send_slot] <= 1'b0;
+        slot_got[send_slot]  <= '0;
+        send_slot            <= !send_slot;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (drain_data_valid) fetch_data[drain_data_beat] <= drain_data;
-    if (drain_rd_valid && drain_rd_ready && fetch_beat) image_idx <= fetch_idx;
+    if (drain_data_valid) slot_data[fill_slot][drain_data_beat] <= drain_data;
+    if (fetch_ask && !fetch_beat) slot_idx[alloc_slot] <= fetch_idx;
   end
 
   // ALIGN THE REGISTER TO ITS LINES
@@ -244,7 +289,8 @@ module kok_vlsu_stq
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned b = 0; b < BEATS; b++) begin
-        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = fetch_data[b][64*l+:64];
+        fetch_image[8*(LANE_REG_BYTES*l+8*b)+:64] = (b == 1 && !slot_got[send_slot][1])
+            ? drain_data[64*l+:64] : slot_data[send_slot][b][64*l+:64];
       end
     end
   end
@@ -259,12 +305,44 @@ module kok_vlsu_stq
     end
   end
 
+  // ELEMENT WRITES
+  // Element micro-ops keep the register image unshifted. Each piece takes
+  // eight register bytes from its offset, and a later piece overwrites an
+  // earlier one, so repeated indices keep element order.
+  logic [ LINE_BITS-1:0] element_data;
+  logic [LINE_BYTES-1:0] element_strb;
+
+  always_comb begin
+    logic [63:0] cut [PIECES];
+    logic [ 7:0] keep[PIECES];
+    element_data = '0;
+    element_strb = '0;
+    for (int unsigned p = 0; p < PIECES; p++) begin
+      cut[p]  = 64'(s_data >> (8 * sq_rd_data.pieces[p].reg_offset));
+      keep[p] = 8'(s_strb >> sq_rd_data.pieces[p].reg_offset);
+    end
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      for (int unsigned p = 0; p < PIECES; p++) begin
+        logic [LINE_OFFSET_W:0] distance;
+        distance = (LINE_OFFSET_W + 1)'(b) - (LINE_OFFSET_W + 1)'(sq_rd_data.pieces[p].line_offset);
+        if (sq_rd_data.pieces[p].valid && b >= sq_rd_data.pieces[p].line_offset
+            && distance <= (LINE_OFFSET_W + 1)'(sq_rd_data.pieces[p].length)
+            && keep[p][distance[2:0]]) begin
+          element_data[8*b+:8] = cut[p][8*distance[2:0]+:8];
+          element_strb[b] = 1'b1;
+        end
+      end
+    end
+  end
+
   // SEND
-  assign s_order_ok = (tag_tail_ptr - load_send_ptr) <= (tag_tail_ptr - load_mark[s_idx]);
-  assign s_line_strb = s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
+  assign s_order_ok = loads_sent[s_idx];
+  assign s_line_strb = sq_rd_data.element ? element_strb
+      : s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
   assign st_valid = !rst && s_valid && s_entry_valid && s_order_ok && (s_line_strb != '0);
   assign st_line = sq_rd_data.line;
-  assign st_data = s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
+  assign st_data = sq_rd_data.element ? element_data
+      : s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
   assign st_strb = s_line_strb;
   assign s_skip = s_valid && s_entry_valid && (s_line_strb == '0);
   assign s_fire = st_valid && st_ready;
@@ -346,7 +424,7 @@ module kok_vlsu_stq
         needs_ack[sq_drain[SQ_IDX_W-1:0]] <= s_fire;
       end
       if (retire) sq_retire <= sq_retire + 1'b1;
-      if ((drain_rd_valid && drain_rd_ready && fetch_beat) || skip_empty) begin
+      if ((fetch_ask && fetch_beat) || skip_empty) begin
         fetch_ptr <= fetch_ptr + 1'b1;
       end
       if (s_done) head <= head + 1'b1;
@@ -361,13 +439,13 @@ module kok_vlsu_stq
   always_ff @(posedge clk) begin
     if (start_valid && start.store) begin
       pdata[tail_idx]     <= start.pdata;
+      offset[tail_idx]    <= start.offset;
       first_sq[tail_idx]  <= sq_tail + SQ_PTR_W'(sq_taken);
       load_mark[tail_idx] <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
     end
     if (end_valid && end_info.store) begin
-      lines[last_idx]  <= end_info.lines;
-      bytes[last_idx]  <= end_info.bytes;
-      offset[last_idx] <= end_info.offset;
+      lines[last_idx] <= end_info.lines;
+      bytes[last_idx] <= end_info.bytes;
     end
   end
 

@@ -28,13 +28,7 @@ TEST_BEGIN
   vsub.vv v10, v10, v2
   vse32.v v10, (s2)
   addi s2, s2, 256
-  vlse32.v v6, (a0), t2
-  vle32ff.v v6, (a0)
-  vl1re32.v v6, (a0)
   vlseg2e32.v v6, (a0)
-  vlm.v v6, (a0)
-  vsse32.v v2, (s3), t2
-  vs1r.v v2, (s3)
   vmacc.vv v6, v2, v4
   vdivu.vv v6, v2, v4
   vsaddu.vv v6, v2, v4

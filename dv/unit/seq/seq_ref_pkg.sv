@@ -466,7 +466,8 @@ package seq_ref_pkg;
     e  = arith_entry(in);
     op = arith_op(e.name, vm);
     if (mem) begin
-      implemented = in.insn[31:26] == 6'b000000 && in.insn[24:20] == 5'd0;
+      // every access but segments, whose nf counts fields
+      implemented = in.insn[31:29] == 3'd0 || (in.insn[27:26] == 2'd0 && in.insn[24:20] == 5'h08);
     end else begin
       implemented = op != OP_ILLEGAL;
     end

@@ -84,6 +84,9 @@ module kok_vlsu_tb;
   int st_block_cycles;  // store writes refused until this cycle
   int ld_block_cycles;  // load requests refused until this cycle
   int max_latency;
+  int min_latency;  // equal to max_latency for a fixed latency
+  int commit_max;
+  bit commit_full;  // commit as many as allowed every cycle
   int error_percent;
   int flush_percent;
 
@@ -149,6 +152,12 @@ module kok_vlsu_tb;
     int id;
     bit store;
     bit fof;
+    mop_e mop;
+    umop_e umop;
+    longint stride;
+    int index_eew_log;
+    longint unsigned index[];  // byte offset of every element, indexed accesses
+    int index_regs[$];
     int eew_log;
     int uops;
     int vl;
@@ -166,6 +175,7 @@ module kok_vlsu_tb;
     int issued;
     int committed;
     int mask_reg;
+    bit mask_shared;  // v0 register kept by the test, as in a loop
   endclass
 
   class uop_c;
@@ -185,6 +195,10 @@ module kok_vlsu_tb;
   endclass
 
   insn_c insns[$];
+  int mask_sharing;  // percent of masked instructions that share one v0 register
+  int shared_mask_reg;
+  byte unsigned shared_v0[REGB];
+  int mask_reads;  // v0 beats read by the unit
   uop_c rob_list[$];
   int next_insn;
   int next_uop;
@@ -193,6 +207,34 @@ module kok_vlsu_tb;
 
   function automatic int elements_per_reg(insn_c insn);
     return REGB >> insn.eew_log;
+  endfunction
+
+  function automatic bit is_indexed(insn_c insn);
+    return insn.mop == MOP_INDEX_UNORD || insn.mop == MOP_INDEX_ORD;
+  endfunction
+
+  // virtual address of element e
+  function automatic longint unsigned element_address(insn_c insn, int e);
+    case (insn.mop)
+      MOP_STRIDE: return insn.base + longint'(e) * insn.stride;
+      MOP_INDEX_UNORD, MOP_INDEX_ORD: return insn.base + insn.index[e];
+      default: return insn.base + longint'(e << insn.eew_log);
+    endcase
+  endfunction
+
+  // index registers of the instruction, and those of micro-op k
+  function automatic int index_reg_count(insn_c insn);
+    int bytes;
+    bytes = insn.uops * elements_per_reg(insn) << insn.index_eew_log;
+    return (bytes + REGB - 1) / REGB;
+  endfunction
+
+  function automatic int index_first_reg(insn_c insn, int k);
+    return (k * elements_per_reg(insn) << insn.index_eew_log) / REGB;
+  endfunction
+
+  function automatic int index_last_reg(insn_c insn, int k);
+    return (((k + 1) * elements_per_reg(insn) << insn.index_eew_log) - 1) / REGB;
   endfunction
 
   function automatic bit element_active(insn_c insn, int e);
@@ -213,7 +255,7 @@ module kok_vlsu_tb;
       if (!element_active(insn, e)) continue;
       for (int b = 0; b < bytes; b++) begin
         longint unsigned va;
-        va = insn.base + longint'(e * bytes + b);
+        va = element_address(insn, e) + longint'(b);
         cause = translate(va, insn.store, pa);
         if (cause != 0) begin
           insn.stopped = 1;
@@ -306,6 +348,45 @@ module kok_vlsu_tb;
 
   write_t expected_writes[$];
 
+  // Every committed store byte, in program and element order, per physical
+  // address. A write must carry a value at or after the last one matched,
+  // so a byte is never written out of element order, while writes that a
+  // later element overwrites may be merged away.
+  byte unsigned byte_values[longint unsigned][$];
+  int byte_matched[longint unsigned];
+  int ld_requests;
+  int st_writes;
+  longint unsigned first_write;
+  longint unsigned last_write;
+  longint unsigned first_done;
+  longint unsigned last_done;
+  int registers_done;
+  int uop_waits;  // micro-op offered and refused
+  int uop_gaps;  // no micro-op offered
+  int indexed_requests;
+  bit any_indexed;
+
+  function automatic void check_write_byte(longint unsigned pa, byte unsigned value);
+    int found;
+    if (!byte_values.exists(pa)) begin
+      fail($sformatf("write to byte %0h that no committed store covers", pa));
+      return;
+    end
+    found = -1;
+    for (int i = byte_matched[pa]; i < byte_values[pa].size(); i++) begin
+      if (byte_values[pa][i] == value) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("byte %0h written with %02h, out of element order or never stored", pa, value
+           ));
+    end else begin
+      byte_matched[pa] = found + 1;
+    end
+  endfunction
+
   // MMU MODEL STATE
   bit mmu_outstanding;
   longint unsigned mmu_due;
@@ -356,6 +437,7 @@ module kok_vlsu_tb;
 
   function automatic void count_scenarios();
     record_writeback();
+    if (dut.u_agen.mask_rd_valid && dut.u_agen.mask_rd_ready) mask_reads++;
     if (dut.u_ldreq.requested[dut.u_ldreq.send_tag] && dut.u_ldreq.wait_valid[dut.u_ldreq.send_tag]
         && dut.u_ldreq.store_outstanding && dut.u_ldreq.send_ptr != dut.u_ldreq.tail) begin
       load_waits++;
@@ -375,6 +457,8 @@ module kok_vlsu_tb;
     count_scenarios();
 
     uop_fire = mem_uop.valid && mem_uop.ready;
+    if (mem_uop.valid && !mem_uop.ready) uop_waits++;
+    if (!mem_uop.valid && next_insn < insns.size()) uop_gaps++;
     rd_fire = vrf.rd_valid && vrf.rd_ready;
     wr_fire = vrf.wr_valid && vrf.wr_ready;
     ld_fire = lbuf.ld_valid && lbuf.ld_ready;
@@ -406,7 +490,12 @@ module kok_vlsu_tb;
         end
       end
     end
-    if (vrf.done_valid) handle_done(vrf.done_preg);
+    if (vrf.done_valid) begin
+      handle_done(vrf.done_preg);
+      if (registers_done == 0) first_done = cycle;
+      last_done = cycle;
+      registers_done++;
+    end
 
     // line buffer reads
     if (ld_fire) begin
@@ -415,11 +504,13 @@ module kok_vlsu_tb;
       line = lbuf.ld_line;
       if (tag_busy[lbuf.ld_tag])
         fail($sformatf("load tag %0d reused before its response", lbuf.ld_tag));
-      if (lbuf.ld_indexed) fail("unit-stride request marked indexed");
+      if (lbuf.ld_indexed && !any_indexed) fail("request marked indexed with no indexed load");
+      ld_requests++;
+      if (lbuf.ld_indexed) indexed_requests++;
       tag_busy[lbuf.ld_tag] = 1;
       tag_line_sent[lbuf.ld_tag] = line;
       r.tag = lbuf.ld_tag;
-      r.due = cycle + longint'($urandom_range(max_latency, 1));
+      r.due = cycle + longint'($urandom_range(max_latency, min_latency));
       r.error = bad_lines.exists(line);
       for (int b = 0; b < LINE_BYTES; b++) begin
         r.data[8*b+:8] = r.error ? 8'($urandom) : read_memory(line * LINE_BYTES + longint'(b));
@@ -447,9 +538,17 @@ module kok_vlsu_tb;
       write_t w;
       longint unsigned line;
       line = lbuf.st_line;
-      if (expected_writes.size() == 0) begin
+      if (st_writes == 0) first_write = cycle;
+      last_write = cycle;
+      st_writes++;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (lbuf.st_strb[b])
+          check_write_byte(line * LINE_BYTES + longint'(b), lbuf.st_data[8*b+:8]);
+      end
+      // strided and indexed writes are checked byte by byte alone
+      if (!dut.u_stq.sq_rd_data.element && expected_writes.size() == 0) begin
         fail($sformatf("store write to line %0h not expected", line));
-      end else begin
+      end else if (!dut.u_stq.sq_rd_data.element) begin
         w = expected_writes.pop_front();
         if (w.line != line || w.strb != lbuf.st_strb) begin
           fail($sformatf(
@@ -470,7 +569,7 @@ module kok_vlsu_tb;
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (lbuf.st_strb[b]) memory[line*LINE_BYTES+longint'(b)] = lbuf.st_data[8*b+:8];
       end
-      ack_due.push_back(cycle + longint'($urandom_range(max_latency, 1)));
+      ack_due.push_back(cycle + longint'($urandom_range(max_latency, min_latency)));
     end
     n_ack_valid = 1'b0;
     if (ack_due.size() > 0 && ack_due[0] <= cycle) begin
@@ -608,17 +707,46 @@ module kok_vlsu_tb;
     if (hold_dispatch && insn != hold_insn) return;
     need = insn.store ? 1 : 2;
     if (next_uop == 0 && insn.masked) need++;
+    if (next_uop == 0 && is_indexed(insn)) need += index_reg_count(insn);
     if (free_count() < need) return;
 
     if (next_uop == 0) begin
       insn.issued = 0;
       insn.committed = 0;
       insn.mask_reg = -1;
+      insn.mask_shared = insn.masked && $urandom_range(99) < mask_sharing;
+      if (insn.mask_shared) begin
+        if (shared_mask_reg < 0) begin
+          shared_mask_reg = take_reg();
+          fill_reg(shared_mask_reg, $urandom_range(6));
+          for (int j = 0; j < REGB; j++) vrf_bytes[shared_mask_reg][j] = shared_v0[j];
+        end
+        insn.mask_reg = shared_mask_reg;
+        for (int j = 0; j < REGB; j++) insn.v0[j] = shared_v0[j];
+      end
       predict(insn);
-      if (insn.masked) begin
+      if (insn.masked && !insn.mask_shared) begin
         insn.mask_reg = take_reg();
         fill_reg(insn.mask_reg, $urandom_range(6));
         for (int j = 0; j < REGB; j++) vrf_bytes[insn.mask_reg][j] = insn.v0[j];
+      end
+      insn.index_regs.delete();
+      if (is_indexed(insn)) begin
+        int ib;
+        ib = 1 << insn.index_eew_log;
+        for (int r = 0; r < index_reg_count(insn); r++) begin
+          int p;
+          p = take_reg();
+          fill_reg(p, $urandom_range(8));
+          insn.index_regs.push_back(p);
+        end
+        for (int e = 0; e < insn.uops * elements_per_reg(insn); e++) begin
+          for (int b = 0; b < ib; b++) begin
+            int position;
+            position = e * ib + b;
+            vrf_bytes[insn.index_regs[position/REGB]][position%REGB] = insn.index[e][8*b+:8];
+          end
+        end
       end
       if (insn.fof) begin
         hold_dispatch = 1;
@@ -666,9 +794,22 @@ module kok_vlsu_tb;
     n_uop.uop.vstart = VL_W'(insn.vstart);
     n_uop.uop.elem_base = VL_W'(next_uop * elements_per_reg(insn));
     n_uop.uop.scalar = insn.base;
+    n_uop.uop.scalar2 = insn.stride;
     n_uop.uop.store = insn.store;
-    n_uop.uop.mop = MOP_UNIT;
-    n_uop.uop.umop = insn.fof ? UMOP_FOF : UMOP_NORMAL;
+    n_uop.uop.mop = insn.mop;
+    n_uop.uop.src_eew = sew_e'(insn.index_eew_log);
+    if (is_indexed(insn)) begin
+      int first;
+      first = index_first_reg(insn, next_uop);
+      n_uop.uop.src1_valid = 1'b1;
+      n_uop.uop.group_valid = 1'b1;
+      n_uop.uop.group_count = (UOP_IDX_W + 1)'(index_last_reg(insn, next_uop) - first + 1);
+      for (int r = 0; r <= index_last_reg(insn, next_uop) - first; r++) begin
+        n_uop.pgroup_valid[r] = 1'b1;
+        n_uop.pgroup[r] = PREG_W'(insn.index_regs[first+r]);
+      end
+    end
+    n_uop.uop.umop = insn.fof ? UMOP_FOF : insn.umop;
     n_uop.pdst = PREG_W'(u.pdst < 0 ? 0 : u.pdst);
     n_uop.pold = PREG_W'(u.pold < 0 ? 0 : u.pold);
     n_uop.psrc3 = PREG_W'(u.pdata < 0 ? 0 : u.pdata);
@@ -776,7 +917,7 @@ module kok_vlsu_tb;
   function automatic void commit_some();
     int budget;
     int n;
-    budget = $urandom_range(2);
+    budget = commit_full ? commit_max : $urandom_range(commit_max);
     n = 0;
     while (n < budget && rob_list.size() > 0) begin
       uop_c u;
@@ -791,7 +932,8 @@ module kok_vlsu_tb;
       else release_reg(u.pold);
       check_load(u);
       if (u.insn.committed == u.insn.uops) begin
-        release_reg(u.insn.mask_reg);
+        if (!u.insn.mask_shared) release_reg(u.insn.mask_reg);
+        foreach (u.insn.index_regs[r]) release_reg(u.insn.index_regs[r]);
         if (u.insn.stopped && u.insn.trim) trims++;
         if (u.insn.stopped && !u.insn.trim) begin
           traps++;
@@ -822,10 +964,22 @@ module kok_vlsu_tb;
         longint unsigned pa;
         e = u.k * per_reg + j / bytes;
         if (e < limit && element_active(insn, e)) begin
-          void'(translate(insn.base + longint'(u.k * REGB + j), 0, pa));
+          void'(translate(element_address(insn, e) + longint'(j % bytes), 0, pa));
           u.expect_data[j] = bad_lines.exists(pa / LINE_BYTES) ? 8'h00 : read_ref(pa);
         end else begin
           u.expect_data[j] = u.old_data[j];
+        end
+      end
+    end else if (insn.mop != MOP_UNIT) begin
+      for (int e = u.k * per_reg; e < (u.k + 1) * per_reg; e++) begin
+        if (!(e < limit && element_active(insn, e))) continue;
+        for (int b = 0; b < bytes; b++) begin
+          longint unsigned pa;
+          byte unsigned value;
+          void'(translate(element_address(insn, e) + longint'(b), 1, pa));
+          value = u.src_data[(e-u.k*per_reg)*bytes+b];
+          ref_memory[pa] = value;
+          byte_values[pa].push_back(value);
         end
       end
     end else begin
@@ -842,6 +996,7 @@ module kok_vlsu_tb;
         if (!(e < limit && element_active(insn, e))) continue;
         void'(translate(va, 1, pa));
         ref_memory[pa] = u.src_data[j];
+        byte_values[pa].push_back(u.src_data[j]);
         if (open && (va / LINE_BYTES) != va_line) begin
           expected_writes.push_back(w);
           open = 0;
@@ -920,7 +1075,10 @@ module kok_vlsu_tb;
         reg_owner[u.pdst] = null;
         release_reg(u.pdst);
       end
-      if (u.k == 0) release_reg(u.insn.mask_reg);
+      if (u.k == 0) begin
+        if (!u.insn.mask_shared) release_reg(u.insn.mask_reg);
+        foreach (u.insn.index_regs[r]) release_reg(u.insn.index_regs[r]);
+      end
     end
     rob_list.delete();
     uop_presented = 0;
@@ -943,6 +1101,19 @@ module kok_vlsu_tb;
     bad_lines.delete();
     memory.delete();
     ref_memory.delete();
+    byte_values.delete();
+    byte_matched.delete();
+    mask_sharing = 0;
+    shared_mask_reg = -1;
+    mask_reads = 0;
+    for (int j = 0; j < REGB; j++) shared_v0[j] = 8'($urandom);
+    ld_requests = 0;
+    st_writes = 0;
+    registers_done = 0;
+    uop_waits = 0;
+    uop_gaps = 0;
+    indexed_requests = 0;
+    any_indexed = 0;
     for (int p = 0; p < PHYS_REGS; p++) begin
       reg_free[p] = 1;
       reg_pending_free[p] = 0;
@@ -984,6 +1155,9 @@ module kok_vlsu_tb;
     st_block_cycles = 0;
     ld_block_cycles = 0;
     max_latency = 20;
+    min_latency = 1;
+    commit_max = 2;
+    commit_full = 0;
     error_percent = 0;
     flush_percent = 2;
     errors = 0;
@@ -1044,8 +1218,42 @@ module kok_vlsu_tb;
     insn.masked = masked;
     insn.base = base;
     insn.fof = fof && !store;
+    insn.mop = MOP_UNIT;
+    insn.umop = UMOP_NORMAL;
+    insn.stride = 0;
+    insn.index_eew_log = 0;
     for (int j = 0; j < REGB; j++) insn.v0[j] = masked ? 8'($urandom) : 8'hff;
     insns.push_back(insn);
+    return insn;
+  endfunction
+
+  function automatic insn_c make_strided(bit store, int eew_log, int uops, int vl, bit masked,
+                                         longint unsigned base, longint stride);
+    insn_c insn;
+    insn = make_insn(store, eew_log, uops, vl, 0, masked, base, 0);
+    insn.mop = MOP_STRIDE;
+    insn.stride = stride;
+    return insn;
+  endfunction
+
+  // indices are byte offsets from the base, truncated to the index EEW
+  function automatic insn_c make_indexed(bit store, bit ordered, int eew_log, int index_eew_log,
+                                         int uops, int vl, bit masked, longint unsigned base,
+                                         longint unsigned targets[$]);
+    insn_c insn;
+    int total;
+    insn = make_insn(store, eew_log, uops, vl, 0, masked, base, 0);
+    insn.mop = ordered ? MOP_INDEX_ORD : MOP_INDEX_UNORD;
+    insn.index_eew_log = index_eew_log;
+    total = uops * elements_per_reg(insn);
+    insn.index = new[total];
+    for (int e = 0; e < total; e++) begin
+      longint unsigned offset;
+      offset = (e < targets.size()) ? targets[e] - base : longint'($urandom_range(255));
+      if (index_eew_log < 3) offset = offset & ((64'd1 << (8 << index_eew_log)) - 1);
+      insn.index[e] = offset;
+    end
+    any_indexed = 1;
     return insn;
   endfunction
 
@@ -1103,6 +1311,10 @@ module kok_vlsu_tb;
     bit finished;
     test_name = name;
     reset_dut(3);
+    // the first micro-op is offered in the first cycle after reset
+    present_next();
+    n_uop_valid = uop_presented;
+    drive();
     start = cycle;
     last_progress = cycle;
     finished = 0;
@@ -1335,10 +1547,395 @@ module kok_vlsu_tb;
     run_test("vl_vstart_mask_edges");
   endtask
 
+  // V0 HELD ACROSS INSTRUCTIONS
+  // Masked instructions that name the same v0 register read it once, with
+  // unmasked instructions in between.
+  task automatic test_v0_held();
+    reset_model();
+    map_pages(0);
+    mask_sharing = 100;
+    for (int i = 0; i < 6; i++) begin
+      longint unsigned targets[$];
+      void'(make_insn(
+          i % 2, i % 4, 2, 2 * REGB >> (i % 4), 0, 1, SMALL_BASE + longint'(i * 64'h400), 0
+      ));
+      void'(make_insn(0, 0, 1, REGB, 0, 0, SMALL_BASE + longint'(i * 64'h400 + 64'h200), 0));
+      void'(make_strided(1, 2, 1, REGB / 4, 1, SMALL_BASE + longint'(i * 64'h400 + 64'h8000), 12));
+    end
+    run_test("v0_held_across_instructions");
+    require(mask_reads == 2, $sformatf("v0 was read %0d times, expected both beats once", mask_reads
+            ));
+  endtask
+
+  // WHOLE-REGISTER AND MASK ACCESSES
+  // The sequencer sends these as unit-stride micro-ops with vl = evl, EEW 8
+  // and vl = ceil(vl / 8) for vlm.v and vsm.v, and no mask.
+  task automatic test_whole_and_mask();
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    for (int regs = 1; regs <= 8; regs = regs * 2) begin
+      int eew_log;
+      eew_log = $urandom_range(3);
+      insn = make_insn(
+          1,
+          eew_log,
+          regs,
+          regs * REGB >> eew_log,
+          0,
+          0,
+          SMALL_BASE + longint'(regs * 64'h300) + 64'h8,
+          0
+      );
+      insn.umop = UMOP_WHOLE;
+      insn = make_insn(
+          0,
+          eew_log,
+          regs,
+          regs * REGB >> eew_log,
+          0,
+          0,
+          SMALL_BASE + longint'(regs * 64'h300) + 64'h10,
+          0
+      );
+      insn.umop = UMOP_WHOLE;
+    end
+    // vl = 8 * REGB - 5 mask bits, so the last byte is partly used
+    insn = make_insn(1, 0, 1, (8 * REGB - 5 + 7) / 8, 0, 0, SMALL_BASE + 2 * PAGE - 64'd7, 0);
+    insn.umop = UMOP_MASK;
+    insn = make_insn(0, 0, 1, 13, 0, 0, SMALL_BASE + 2 * PAGE - 64'd9, 0);
+    insn.umop = UMOP_MASK;
+    run_test("whole_register_and_mask");
+  endtask
+
+  // STRIDED AND INDEXED TESTS
+  function automatic void random_targets(ref longint unsigned targets[$], input int count,
+                                         input longint unsigned region, input longint unsigned size,
+                                         input int eew_log, input bit misaligned);
+    targets.delete();
+    for (int e = 0; e < count; e++) begin
+      longint unsigned offset;
+      offset = {$urandom, $urandom} % (size - 8);
+      if (!misaligned || $urandom_range(3) != 0) offset = offset & ~((64'd1 << eew_log) - 1);
+      targets.push_back(region + offset);
+    end
+  endfunction
+
+  task automatic test_strided();
+    longint unsigned middle;
+    reset_model();
+    map_pages(0);
+    middle = SMALL_BASE + 8 * PAGE;
+    for (int eew_log = 0; eew_log < 4; eew_log++) begin
+      int per_reg;
+      int eb;
+      per_reg = REGB >> eew_log;
+      eb = 1 << eew_log;
+      // negative stride, written then read back
+      void'(make_strided(1, eew_log, 2, 2 * per_reg, 0, middle + 64'h40, -longint'(3 * eb)));
+      void'(make_strided(0, eew_log, 2, 2 * per_reg, 0, middle + 64'h40, -longint'(3 * eb)));
+      // zero stride, every element on one address
+      void'(make_strided(1, eew_log, 1, per_reg, 0, middle + 64'h200, 0));
+      void'(make_strided(0, eew_log, 1, per_reg, 1, middle + 64'h200, 0));
+      // odd stride from a misaligned base, elements across lines
+      void'(make_strided(1, eew_log, 1, per_reg, 1, middle + 64'h33d, longint'(eb + 5)));
+      void'(make_strided(0, eew_log, 2, 2 * per_reg - 3, 0, middle + 64'h33d, longint'(eb + 5)));
+      // stride past a page, 2M pages
+      void'(make_strided(1, eew_log, 1, per_reg, 0, BIG_BASE + 64'h3ffd, longint'(PAGE + 64'd7)));
+      void'(make_strided(0, eew_log, 1, per_reg, 0, BIG_BASE + 64'h3ffd, longint'(PAGE + 64'd7)));
+      // stride of one element equals unit-stride
+      void'(make_strided(0, eew_log, 4, 4 * per_reg, 1, middle + 64'h1000, longint'(eb)));
+    end
+    run_test("strided_negative_zero_odd");
+  endtask
+
+  task automatic test_gather_eew();
+    longint unsigned targets[$];
+    reset_model();
+    map_pages(0);
+    for (int index_eew_log = 0; index_eew_log < 4; index_eew_log++) begin
+      for (int eew_log = 0; eew_log < 4; eew_log++) begin
+        longint unsigned region;
+        longint unsigned size;
+        int uops;
+        int total;
+        // index EMUL of at most eight registers
+        uops  = (index_eew_log > eew_log) ? 1 : 2;
+        total = uops * (REGB >> eew_log);
+        case (index_eew_log)
+          0: begin
+            region = SMALL_BASE + 5 * PAGE;
+            size   = 256;
+          end
+          1: begin
+            region = SMALL_BASE;
+            size   = SMALL_PAGES * PAGE;
+          end
+          default: begin
+            region = BIG_BASE;
+            size   = BIG_PAGES * BIG_PAGE;
+          end
+        endcase
+        random_targets(targets, total, region, size, eew_log, 1);
+        void'(make_indexed(
+            1, index_eew_log[0], eew_log, index_eew_log, uops, total, 0, region, targets
+        ));
+        void'(make_indexed(0, 0, eew_log, index_eew_log, uops, total, 1, region, targets));
+        random_targets(targets, total, region, size, eew_log, 1);
+        void'(make_indexed(0, 1, eew_log, index_eew_log, uops, total - 1, 0, region, targets));
+      end
+    end
+    run_test("gather_scatter_index_eew");
+    require(indexed_requests > 0, "no request was marked indexed");
+  endtask
+
+  task automatic test_index_emul8();
+    longint unsigned targets[$];
+    longint unsigned middle;
+    reset_model();
+    map_pages(0);
+    middle = BIG_BASE + BIG_PAGE;
+    // indices below the base wrap around at 64 bits
+    random_targets(targets, REGB, BIG_BASE, BIG_PAGES * BIG_PAGE, 0, 0);
+    void'(make_indexed(1, 1, 0, 3, 1, REGB, 0, middle, targets));
+    void'(make_indexed(0, 0, 0, 3, 1, REGB, 1, middle, targets));
+    void'(make_indexed(0, 0, 0, 3, 1, REGB - 5, 0, middle, targets));
+    run_test("gather_lmul1_index_emul8");
+  endtask
+
+  task automatic test_masked_gather();
+    longint unsigned targets[$];
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    random_targets(targets, REGB, SMALL_BASE, SMALL_PAGES * PAGE, 2, 0);
+    insn = make_indexed(0, 0, 2, 2, 1, REGB / 4, 1, SMALL_BASE, targets);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    insn = make_indexed(0, 1, 3, 0, 4, REGB / 2, 1, SMALL_BASE, targets);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    insn = make_indexed(1, 1, 2, 1, 1, REGB / 4, 1, SMALL_BASE, targets);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    insn = make_strided(0, 1, 2, REGB, 1, SMALL_BASE + 64'h80, 64'd6);
+    for (int j = 0; j < REGB; j++) insn.v0[j] = 8'h00;
+    run_test("fully_masked_gather");
+    require(ld_requests == 0, "a fully masked access sent a load request");
+    require(st_writes == 0, "a fully masked access sent a store write");
+  endtask
+
+  task automatic test_scatter_duplicates();
+    longint unsigned targets[$];
+    longint unsigned line;
+    reset_model();
+    map_pages(0);
+    line = SMALL_BASE + 3 * PAGE + 64'h140;
+    targets.delete();
+    for (int e = 0; e < REGB; e++) begin
+      longint unsigned pick[6];
+      pick = '{line, line + 4, line, line + 8, line + 4, line + 60};
+      targets.push_back(pick[e%6]);
+    end
+    for (int eew_log = 0; eew_log < 3; eew_log++) begin
+      void'(make_indexed(1, 1, eew_log, 0, 1, REGB >> eew_log, 0, line, targets));
+      void'(make_indexed(0, 0, eew_log, 0, 1, REGB >> eew_log, 0, line, targets));
+      void'(make_indexed(1, 0, eew_log, 1, 1, REGB >> eew_log, 1, line, targets));
+      void'(make_indexed(0, 1, eew_log, 1, 1, REGB >> eew_log, 0, line, targets));
+    end
+    run_test("ordered_scatter_duplicates_in_line");
+    require(st_writes > 0, "no scatter write was sent");
+  endtask
+
+  task automatic test_element_faults();
+    longint unsigned hole;
+    longint unsigned targets[$];
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    hole = SMALL_BASE + 6 * PAGE;
+    small_pages.delete(hole >> 12);
+    small_pages[(hole>>12)+2].access_fault = 1;
+    // strided element 3 split across the page into the hole
+    void'(make_strided(0, 2, 1, REGB / 4, 0, hole - 3 * 40 - 2, 40));
+    void'(make_strided(1, 3, 1, REGB / 8, 0, hole - 2 * 72 - 4, 72));
+    // negative stride walking into the hole
+    void'(make_strided(0, 1, 2, REGB, 0, hole + PAGE + 64'h20, -longint'(PAGE / 4)));
+    // gather element 5 in the hole, then in the access-fault page
+    random_targets(targets, REGB, SMALL_BASE, 4 * PAGE, 3, 0);
+    targets[5] = hole + 64'h18;
+    void'(make_indexed(0, 0, 3, 1, 2, REGB / 4, 0, SMALL_BASE, targets));
+    targets[5] = hole + 2 * PAGE + 64'h18;
+    void'(make_indexed(1, 1, 3, 1, 2, REGB / 4, 0, SMALL_BASE, targets));
+    // a masked-off element in the hole does not fault
+    targets[5] = hole + 64'h20;
+    insn = make_indexed(0, 1, 3, 2, 1, REGB / 8, 1, SMALL_BASE, targets);
+    insn.v0[0] = 8'hdf;
+    void'(make_insn(0, 3, 1, REGB / 8, 0, 0, SMALL_BASE, 0));
+    run_test("strided_indexed_faults");
+    require(traps >= 5, "element fault cases did not all occur");
+  endtask
+
+  function automatic void random_element_program(int count);
+    for (int i = 0; i < count; i++) begin
+      int eew_log, uops, vlmax, vl, kind;
+      bit store, masked;
+      eew_log = $urandom_range(3);
+      uops = 1 << $urandom_range(2);
+      vlmax = uops * (REGB >> eew_log);
+      vl = ($urandom_range(2) == 0) ? $urandom_range(vlmax) : vlmax;
+      store = 1'($urandom_range(1));
+      masked = $urandom_range(2) == 0;
+      kind = $urandom_range(3);
+      if (kind == 0) begin
+        void'(make_insn(store, eew_log, uops, vl, 0, masked, random_base(eew_log, vlmax << eew_log),
+                        0));
+      end else if (kind == 1) begin
+        longint stride;
+        case ($urandom_range(
+            4
+        ))
+          0: stride = 0;
+          1: stride = -longint'(1 << eew_log);
+          2: stride = longint'($urandom_range(300)) - 150;
+          3: stride = longint'(PAGE) + longint'($urandom_range(16));
+          default: stride = longint'($urandom_range(64));
+        endcase
+        void'(make_strided(
+            store,
+            eew_log,
+            uops,
+            vl,
+            masked,
+            SMALL_BASE + 7 * PAGE + longint'($urandom_range(
+                PAGE
+            )),
+            stride
+        ));
+      end else begin
+        longint unsigned targets[$];
+        int index_eew_log;
+        index_eew_log = $urandom_range(3);
+        if ((uops << index_eew_log >> eew_log) > 8) index_eew_log = eew_log;
+        if (index_eew_log == 0) begin
+          random_targets(targets, vlmax, SMALL_BASE + 2 * PAGE, 256, eew_log, 1);
+          void'(make_indexed(
+              store, kind[0], eew_log, 0, uops, vl, masked, SMALL_BASE + 2 * PAGE, targets
+          ));
+        end else begin
+          random_targets(targets, vlmax, SMALL_BASE, SMALL_PAGES * PAGE, eew_log, 1);
+          void'(make_indexed(
+              store, kind[0], eew_log, index_eew_log, uops, vl, masked, SMALL_BASE, targets
+          ));
+        end
+      end
+    end
+  endfunction
+
+  task automatic test_random_elements(int count, int fault_pages, int ready, string name);
+    reset_model();
+    map_pages(fault_pages);
+    ready_percent = ready;
+    mask_sharing  = 50;
+    random_element_program(count);
+    run_test(name);
+  endtask
+
+  // THROUGHPUT
+  // Unit-stride loads and stores at LMUL=8, aligned, with a fixed 40-cycle
+  // line latency, every port ready and two commits a cycle. Loads are timed
+  // from the first register written to the last, which leaves the first
+  // round trip out, and stores from the first write to the last.
+  task automatic rate_setup();
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    flush_percent = 0;
+    min_latency   = 40;
+    max_latency   = 40;
+    commit_full   = 1;
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // A random program is cut off by a reset while reads, writes, index
+  // fetches and translations are in flight. Memory and the MMU are reset
+  // with the unit, so their outstanding answers are dropped, and a second
+  // program must then run exactly as from a clean start.
+  task automatic test_reset_mid_traffic(int cut);
+    reset_model();
+    map_pages(0);
+    max_latency = 60;
+    random_element_program(120);
+    test_name = "reset_mid_traffic";
+    reset_dut(3);
+    for (int c = 0; c < cut; c++) begin
+      @(negedge clk);
+      step();
+      @(posedge clk);
+      #1;
+      drive();
+    end
+    if (errors != 0 || ld_requests + st_writes == 0 || rob_list.size() == 0) begin
+      $display("FAIL %s before the reset at cycle %0d (%0d errors, %0d reads, %0d writes)",
+               test_name, cut, errors, ld_requests, st_writes);
+      failed++;
+    end else begin
+      $display("PASS %s, reset at cycle %0d with %0d micro-ops in flight", test_name, cut,
+               rob_list.size());
+      passed++;
+    end
+    reset_model();
+    map_pages(2);
+    random_element_program(150);
+    run_test($sformatf("after_reset_at_%0d", cut));
+  endtask
+
+  task automatic test_rates();
+    int  lines;
+    real load_rate;
+    real store_rate;
+    real target;
+    rate_setup();
+    for (int i = 0; i < 16; i++) begin
+      void'(make_insn(0, 3, 8, 8 * REGB / 8, 0, 0, BIG_BASE + longint'(i * 8 * REGB), 0));
+    end
+    lines = 16 * 8 * REGB / LINE_BYTES;
+    run_test("unit_stride_load_rate");
+    load_rate = real'(lines) * real'(registers_done - 1) / real'(registers_done)
+        / real'(last_done - first_done);
+    $display("  load micro-ops refused %0d cycles, not offered %0d cycles", uop_waits, uop_gaps);
+
+    rate_setup();
+    for (int i = 0; i < 16; i++) begin
+      void'(make_insn(1, 3, 8, 8 * REGB / 8, 0, 0, BIG_BASE + longint'(i * 8 * REGB), 0));
+    end
+    run_test("unit_stride_store_rate");
+    store_rate = real'(lines) / real'(last_write - first_write + 1);
+    $display("  store micro-ops refused %0d cycles, not offered %0d cycles", uop_waits, uop_gaps);
+
+    // one line a cycle on the large build, one 16-byte AXI beat a cycle on the small one
+    target = (LANES == 8) ? 1.0 : real'(AXI_DATA_W) / real'(LINE_BITS);
+    $display(
+        "RATE unit-stride load %0.3f lines per cycle, store %0.3f lines per cycle, target %0.3f",
+        load_rate, store_rate, target);
+
+    // Random 64-bit gather over 1 MB of 2M pages. The line buffer model
+    // answers every request as a miss after 40 cycles, so this is the
+    // unit's own rate, not the top-level gather figure.
+    rate_setup();
+    for (int i = 0; i < 8; i++) begin
+      longint unsigned targets[$];
+      random_targets(targets, 8 * REGB / 8, BIG_BASE, 1024 * 1024, 3, 0);
+      void'(make_indexed(0, 0, 3, 3, 8, 8 * REGB / 8, 0, BIG_BASE, targets));
+    end
+    run_test("gather_rate");
+    $display(
+        "RATE random 64-bit gather %0.3f elements per cycle",
+        real'(8 * 8 * REGB / 8) * real'(registers_done - 1) / real'(registers_done) / real'(last_done - first_done));
+  endtask
+
   task automatic test_random(int count, int fault_pages, int ready, string name);
     reset_model();
     map_pages(fault_pages);
     ready_percent = ready;
+    mask_sharing  = 50;
     if (fault_pages > 0) begin
       bad_lines[(64'h8_0000+1*7+3)*64+5] = 1;
     end
@@ -1368,6 +1965,19 @@ module kok_vlsu_tb;
     test_random(200, 0, 90, "random_clean");
     test_random(200, 0, 40, "random_backpressure");
     test_random(300, 3, 75, "random_faults");
+    test_whole_and_mask();
+    test_v0_held();
+    test_strided();
+    test_gather_eew();
+    test_index_emul8();
+    test_masked_gather();
+    test_scatter_duplicates();
+    test_element_faults();
+    test_random_elements(200, 0, 85, "random_elements");
+    test_random_elements(300, 3, 50, "random_elements_faults");
+    test_reset_mid_traffic(700);
+    test_reset_mid_traffic(1500);
+    test_rates();
 
     $display("unit-vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-vlsu failed");
