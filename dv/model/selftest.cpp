@@ -378,9 +378,6 @@ void test_illegal(unsigned vlen) {
       opv(0x18, true, 2, 4, OPIVV, 6),         // vmseq.vv
       opv(0x0e, true, 2, 1, OPIVI, 6),         // vslideup.vi
       opv(0x20, true, 2, 4, OPIVV, 6),         // vsaddu.vv
-      vle(32, 6, true, 0x10),                  // vle32ff.v
-      vle(32, 6, true, 0, 2),                  // vlse32.v
-      vle(32, 6, true, 8),                     // vl1re32.v
       vle(32, 6, true) | (1u << 29),           // vlseg2e32.v
   };
   for (uint32_t insn : unimplemented) {
