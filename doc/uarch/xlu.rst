@@ -46,3 +46,240 @@ Limitations
 Permutations, slides, compress, reductions, mask population and first-set,
 widening and narrowing spreads, and mask result packing are not built. The
 operand network port already carries a beat of every lane for them.
+
+Permutation, reduction and mask engines
+---------------------------------------
+
+Three engines carry the cross-lane work that needs more than the operand
+network: ``kok_xlu_perm`` (``vrgather.vv/.vx/.vi``, ``vrgatherei16``,
+``vslideup`` and ``vslidedown`` in ``.vx`` and ``.vi`` form, ``vslide1up``,
+``vslide1down`` and ``vcompress``), ``kok_xlu_reduce`` (every single-width
+integer reduction and ``vwredsum(u)``) and ``kok_xlu_maskops`` (``vcpop.m``,
+``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and ``viota``). They are leaf
+modules with their own testbench. ``kok_xlu`` does not instantiate them yet,
+so none of these instructions can be reached from the top level, and the
+sequencer still traps them. ``vid`` stays with the ALU pipe.
+
+Each engine takes one micro-op at a time. It receives the registers the
+micro-op reads as a stream of DLEN-bit beats from the operand network, in a
+fixed order, and returns its destination as two full beats in which every
+byte it does not update already holds the old destination. The write can
+therefore be posted as a plain two-beat register write with all byte enables
+set. The result buffer is separate from the capture registers, so the next
+micro-op is accepted while the previous result is still waiting for its
+write slot.
+
+Stream contract
+~~~~~~~~~~~~~~~
+
+Every channel is valid/ready. A ready never depends on the valid of the same
+channel, and a valid, once raised, stays up with its data stable until taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd_uop``
+     - in, out, in
+     - Micro-op (``uop_t``). Ready only while the engine is idle.
+   * - ``cmd_rob_idx``
+     - in
+     - Reorder entry of a ``vcpop.m`` or ``vfirst.m`` (mask engine only)
+   * - ``in_valid``, ``in_ready``, ``in_data``
+     - in, out, in
+     - Operand beats, from the cycle after the command is taken. Lane l
+       drives bits 64l to 64l+63 with its own 64-bit beat, so beat b of a
+       register carries its bytes 16l+8b to 16l+8b+7.
+   * - ``out_valid``, ``out_ready``, ``out_beat``, ``out_data``
+     - out, in, out, out
+     - Destination beat 0, then beat 1, in the same lane layout
+   * - ``done_valid``, ``done_rob_idx``, ``done_scalar``
+     - out
+     - One-cycle scalar result of ``vcpop.m`` and ``vfirst.m``, with no ready,
+       as on ``xlu_done``
+   * - ``flush``
+     - in
+     - Drops the micro-op in progress and any unsent result
+
+The network must send exactly the beats listed below, in this order, and
+nothing else. Each register is sent as beat 0 then beat 1. The bound
+checkers assert the count and that no beat is offered while ``in_ready`` is
+low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Beats in order
+     - Count
+   * - permutation
+     - v0 (masked, not ``vcompress``), index registers, old destination,
+       source group registers 0 to ``group_count``-1
+     - 2 + 2·``group_count``, plus 2 for v0 and 2 or 4 for the index
+   * - reduction
+     - v0 (masked), source register, beat 0 of the running register, old
+       destination
+     - 5, or 7 when masked
+   * - mask
+     - v0 (masked), vs2, old destination (not for ``vcpop.m`` and
+       ``vfirst.m``)
+     - 2 to 6
+
+The index registers are vs1 of ``vrgather.vv`` (the register aligned with
+the destination) and the mask register vs1 of ``vcompress``. For
+``vrgatherei16`` they are the index registers that hold the indices of the
+destination's elements: at SEW 8 with LMUL 1 or more that is two registers
+(2d and 2d+1 for destination register d), and otherwise one, register
+2·``elem_base``/VLENB, of which the engine uses the half or quarter that
+``elem_base`` selects. ``.vx`` and ``.vi`` forms send no index. The running
+register of a reduction is vs1 for the first micro-op and the previous
+micro-op's destination for the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - ``uop_t`` fields read
+   * - permutation
+     - ``op``, ``sew``, ``lmul`` (for VLMAX), ``vl``, ``vstart``,
+       ``elem_base``, ``use_scalar``, ``scalar`` (index, slide amount or
+       slide-in value), ``mask_valid``, ``group_count``
+   * - reduction
+     - ``op``, ``sew``, ``vl``, ``elem_base``, ``mask_valid``
+   * - mask
+     - ``op``, ``sew`` (``viota`` only), ``vl``, ``elem_base`` (``viota``
+       only), ``mask_valid``
+
+A squashed micro-op that the network stops feeding must be removed with
+``flush``, because the engine would otherwise wait for its beats. Committed
+micro-ops are never flushed.
+
+Permutation engine
+~~~~~~~~~~~~~~~~~~
+
+Gathers and slides share one datapath. For every destination element the
+engine first works out a plan: take old (masked off, below ``vstart``, at or
+above vl, or below the offset of ``vslideup``), take zero (index or
+``i + OFFSET`` at or past VLMAX), take the scalar (element 0 of
+``vslide1up``, element vl-1 of ``vslide1down``), or take source element x.
+The plan is computed for all four SEWs and then spread to bytes, so each
+destination byte knows the source beat number (register k, beat b) and the
+byte position inside that beat that it needs. As each source beat streams
+past, every byte whose beat number matches captures its byte from the beat.
+No per-element crossbar over the whole group is built, and a gather over an
+LMUL 8 group takes 16 beats per destination register. Offsets and indices
+wider than the element count are compared in full, so an amount of 2^63
+still counts as past VLMAX.
+
+The plan has two register stages. They are fed by the v0 and index
+captures, which settle one cycle after their last beat, and the two
+old-destination beats between index and source beats cover both stages, so
+the first source beat never waits.
+
+``vcompress`` works on whole source registers. When both beats of register
+k have arrived, the active bytes are those of elements k·n onwards whose vs1
+bit is set and whose index is below vl (n elements per register). A
+log-depth prefix count gives each byte the number of inactive bytes below
+it. A shift network then moves each byte down by that count, one bit per
+stage starting from the least significant. Two bytes never meet in this
+order, because the difference in their counts is smaller than their
+distance. The packed bytes are rotated behind the elements of earlier source
+registers and kept where they fall inside the destination register. Bytes
+that no element reaches keep the old destination, which is the tail policy
+of this design.
+
+Reduction engine
+~~~~~~~~~~~~~~~~
+
+One micro-op folds one source register into the running value. Each source
+beat has its inactive elements (masked off or at or above vl) replaced by the
+identity of the operation, and for the widening sums its elements are
+extended to 2·SEW, which fills two words per lane. A tree then combines
+words with one 64-bit SIMD operation per level and stage, then folds the
+last word from 64 to 32 bits, and from 32 to 8 bits in one more stage. The
+two beat results are combined, then the running value is added in the
+result stage, which also merges element 0 into the old destination. With vl
+zero the old destination is returned unchanged. Sums wrap at the element
+width.
+
+Mask engine
+~~~~~~~~~~~
+
+The mask engine captures v0 and vs2 as VLEN-bit vectors and runs three
+stages. The first forms the active set bits (vs2 bits below vl, and in v0
+when masked), the inclusive prefix OR for the set-before-first family, and
+popcounts of 64-bit chunks. The second adds the chunks in a tree, encodes
+the first set bit, and counts the set bits of the destination's window
+below each element for ``viota``. The third writes the result. ``viota``
+runs one micro-op per destination register, and each computes its own start
+count from the bits below ``elem_base``, so no count is carried between
+micro-ops. Inactive and tail elements keep the old destination. ``vfirst.m``
+returns all ones when no active bit is set.
+
+Cycles per micro-op
+~~~~~~~~~~~~~~~~~~~
+
+With beats at full rate and the output taken at once, an engine accepts its
+next command this many cycles after the previous one. B is the beat count
+from the stream table. Both builds send two beats per register, so only the
+reduction tree depth differs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Large
+     - Small
+   * - gather, slides
+     - B + 3 (25 for a masked LMUL 8 ``vrgather.vv``)
+     - B + 3
+   * - ``vcompress``
+     - B + 6
+     - B + 6
+   * - reductions
+     - B + 7 (12, or 14 masked)
+     - B + 5 (10, or 12 masked)
+   * - mask operations
+     - B + 6
+     - B + 6
+
+The last result beat leaves one cycle after the next command can be taken.
+A reduction chain of LMUL registers pays this once per register plus the
+write and wakeup of each running register, because its micro-ops depend on
+each other.
+
+Engine testbench
+~~~~~~~~~~~~~~~~
+
+``dv/unit/xlu`` (``make unit-xlu``) lints the three engines on their own
+with Verilator ``-Wall`` and slang, then drives all three through the stream
+contract. Expected values come from a reference in the testbench written from
+the RVV 1.0 element semantics on whole register groups, not from the engines.
+It runs every operation at every SEW and every legal LMUL from 1/8 to 8, with
+vl of 0, 1, VLMAX and a random value, random masks, and a nonzero ``vstart``
+on one gather or slide in eight. Indices include VLMAX, VLMAX-1 and random
+64-bit values. Slide amounts are 0, 1, VLMAX, just past VLMAX and above
+2^63, compress selects none, all or half of the elements, reductions use
+random and extreme values (all ones, the sign bit alone, the signed maximum)
+so that sums wrap, and mask operations use densities of 0, 3, 50 and 100
+percent. The whole set runs twice, first at full rate and then with 30
+percent input bubbles and 40 percent output backpressure. A flush in the
+middle of each engine's beats is followed by a checked micro-op. Each case
+counts as one test. The bound checkers are on throughout.
+
+Limitations
+~~~~~~~~~~~
+
+* The engines are not wired into ``kok_xlu`` or the cross-lane queue, so no
+  top-level program runs them.
+* Slides stream the whole source group, although at most two source
+  registers can reach one destination register. A network that skips the
+  others would cut an LMUL 8 slide from 19 to 7 beats.
+* Each engine holds one micro-op at a time, and a reduction chain runs its
+  micro-ops back to back through the register file.
+* The engines have not been synthesized. The stage contents above follow the
+  2.2 ns budget by estimate only. The compress prefix count and rotation and
+  the mask engine's first stage (prefix OR and 64-bit popcounts) are the
+  deepest and the first to check.
