@@ -46,17 +46,28 @@ module kok_xlu_maskops
   } phase_e;
 
   typedef logic [VLENB-1:0][7:0] reg_bytes_t;
+  typedef logic [INDEX_W-1:0][VLEN-1:0] patterns_t;
 
   // Register byte p travels in beat p[3], lane p/16, byte p mod 8.
   function automatic int unsigned beat_pos(int unsigned p);
     return (p / 16) * 8 + p % 8;
   endfunction
 
+  // Thermometer of the positions below limit, which may equal VLEN
   function automatic logic [VLEN-1:0] below(logic [VL_W-1:0] limit);
-    logic [VLEN-1:0] bits;
-    for (int unsigned i = 0; i < VLEN; i++) bits[i] = VL_W'(i) < limit;
-    return bits;
+    return limit[VL_W-1] ? '1 : ~({VLEN{1'b1}} << limit[VL_W-2:0]);
   endfunction
+
+  // Pattern k marks the positions whose index has bit k set
+  function automatic patterns_t index_patterns();
+    patterns_t patterns;
+    for (int unsigned k = 0; k < INDEX_W; k++) begin
+      for (int unsigned i = 0; i < VLEN; i++) patterns[k][i] = i[k];
+    end
+    return patterns;
+  endfunction
+
+  localparam patterns_t INDEX_PATTERN = index_patterns();
 
   // Adder tree over the 64 bits of one chunk
   function automatic logic [CHUNK_COUNT_W-1:0] popcount64(logic [63:0] bits);
@@ -148,11 +159,13 @@ module kok_xlu_maskops
   reg_bytes_t old_bytes;
 
   always_ff @(posedge clk) begin
-    for (int unsigned p = 0; p < VLENB; p++) begin
-      if (beat_valid && beat_number == p[3]) begin
-        if (beat_phase == PHASE_MASK) mask_bits[p*8+:8] <= beat_data[beat_pos(p)*8+:8];
-        if (beat_phase == PHASE_SOURCE) source_bits[p*8+:8] <= beat_data[beat_pos(p)*8+:8];
-        if (beat_phase == PHASE_OLD) old_bytes[p] <= beat_data[beat_pos(p)*8+:8];
+    if (beat_valid) begin
+      for (int unsigned p = 0; p < VLENB; p++) begin
+        if (beat_number == p[3]) begin
+          if (beat_phase == PHASE_MASK) mask_bits[p*8+:8] <= beat_data[beat_pos(p)*8+:8];
+          if (beat_phase == PHASE_SOURCE) source_bits[p*8+:8] <= beat_data[beat_pos(p)*8+:8];
+          if (beat_phase == PHASE_OLD) old_bytes[p] <= beat_data[beat_pos(p)*8+:8];
+        end
       end
     end
   end
@@ -232,11 +245,8 @@ module kok_xlu_maskops
       end
     end
     total_sum = total_tree[0];
-    base_sum = base_tree[0];
-    first_index = '0;
-    for (int unsigned i = 0; i < VLEN; i++) begin
-      if (first_bit[i]) first_index = first_index | INDEX_W'(i);
-    end
+    base_sum  = base_tree[0];
+    for (int unsigned k = 0; k < INDEX_W; k++) first_index[k] = |(first_bit & INDEX_PATTERN[k]);
   end
 
   // Set bits of the window below each position, by a log-depth prefix count
@@ -254,12 +264,12 @@ module kok_xlu_maskops
 
   always_ff @(posedge clk) begin
     logic [VLEN-1:0] produced;
-    unique case (op)
-      OP_MSBF: produced = before_first;
-      OP_MSIF: produced = up_to_first;
-      default: produced = first_bit;
-    endcase
     if (stage[1]) begin
+      unique case (op)
+        OP_MSBF: produced = before_first;
+        OP_MSIF: produced = up_to_first;
+        default: produced = first_bit;
+      endcase
       total <= total_sum;
       base <= base_sum;
       found <= |first_bit;

@@ -218,7 +218,7 @@ module kok_xlu_perm
 
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < VLENB; p++) begin
-      if (beat_valid && beat_number[0] == p[3]) begin
+      if (beat_valid && beat_phase != PHASE_SOURCE && beat_number[0] == p[3]) begin
         if (beat_phase == PHASE_MASK) mask_bits[p*8+:8] <= beat_byte(beat_data, beat_pos(p));
         if (beat_phase == PHASE_OLD) old_bytes[p] <= beat_byte(beat_data, beat_pos(p));
         if (beat_phase == PHASE_INDEX) begin
@@ -386,10 +386,13 @@ module kok_xlu_perm
   always_ff @(posedge clk) begin
     if (rst || flush) pack_valid <= 1'b0;
     else pack_valid <= source_beat && compress && beat_number[0];
-    for (int unsigned p = 0; p < VLENB; p++) begin
-      pack_bytes[p] <= p[3] ? beat_byte(beat_data, beat_pos(p)) : beat_byte(hold_beat, beat_pos(p));
+    if (source_beat && compress && beat_number[0]) begin
+      for (int unsigned p = 0; p < VLENB; p++) begin
+        pack_bytes[p] <= p[3] ? beat_byte(beat_data, beat_pos(p)) :
+            beat_byte(hold_beat, beat_pos(p));
+      end
+      pack_active <= byte_active;
     end
-    pack_active <= byte_active;
   end
 
   // Inactive bytes below each byte, by a log-depth prefix count
@@ -412,10 +415,12 @@ module kok_xlu_perm
   always_ff @(posedge clk) begin
     if (rst || flush) shift_valid <= 1'b0;
     else shift_valid <= pack_valid;
-    shift_bytes  <= pack_bytes;
-    shift_active <= pack_active;
-    shift_amount <= below_inactive;
-    shift_base   <= packed_count;
+    if (pack_valid) begin
+      shift_bytes  <= pack_bytes;
+      shift_active <= pack_active;
+      shift_amount <= below_inactive;
+      shift_base   <= packed_count;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -454,9 +459,11 @@ module kok_xlu_perm
   always_ff @(posedge clk) begin
     if (rst || flush) place_valid <= 1'b0;
     else place_valid <= shift_valid;
-    place_bytes  <= packed_bytes;
-    place_active <= packed_active;
-    place_base   <= shift_base;
+    if (shift_valid) begin
+      place_bytes  <= packed_bytes;
+      place_active <= packed_active;
+      place_base   <= shift_base;
+    end
   end
 
   // Rotation into the destination register
@@ -484,18 +491,20 @@ module kok_xlu_perm
   assign rotated_active = doubled_active[VLENB-1:0];
 
   always_ff @(posedge clk) begin
-    for (int unsigned p = 0; p < VLENB; p++) begin
-      logic hit;
-      hit = rotated_active[p] &&
-          (p < rotation ? base_register + 1'b1 == dest_register : base_register == dest_register);
-      if (cmd_valid && cmd_ready) begin
-        written[p] <= 1'b0;
-      end else if (place_valid && hit) begin
-        written[p]  <= 1'b1;
-        captured[p] <= rotated_bytes[p];
-      end else if (source_beat && !compress && plan_take[p] == TAKE_SOURCE &&
-                   plan_beat[p] == beat_number) begin
-        captured[p] <= beat_byte(beat_data, plan_pos[p]);
+    if (cmd_valid && cmd_ready) begin
+      written <= '0;
+    end else if (place_valid || source_beat) begin
+      for (int unsigned p = 0; p < VLENB; p++) begin
+        logic hit;
+        hit = rotated_active[p] &&
+            (p < rotation ? base_register + 1'b1 == dest_register : base_register == dest_register);
+        if (place_valid && hit) begin
+          written[p]  <= 1'b1;
+          captured[p] <= rotated_bytes[p];
+        end else if (source_beat && !compress && plan_take[p] == TAKE_SOURCE &&
+                     plan_beat[p] == beat_number) begin
+          captured[p] <= beat_byte(beat_data, plan_pos[p]);
+        end
       end
     end
   end

@@ -196,9 +196,9 @@ module kok_xlu_reduce
   always_ff @(posedge clk) begin
     if (beat_valid && beat_phase == PHASE_RUNNING) running <= beat_data[XLEN-1:0];
     if (beat_valid && beat_phase == PHASE_OLD) old_beats[beat_number] <= beat_data;
-    for (int unsigned p = 0; p < VLENB; p++) begin
-      if (beat_valid && beat_phase == PHASE_MASK && beat_number == p[3]) begin
-        mask_bits[p*8+:8] <= beat_data[((p/16)*8+p%8)*8+:8];
+    if (beat_valid && beat_phase == PHASE_MASK) begin
+      for (int unsigned p = 0; p < VLENB; p++) begin
+        if (beat_number == p[3]) mask_bits[p*8+:8] <= beat_data[((p/16)*8+p%8)*8+:8];
       end
     end
   end
