@@ -74,6 +74,9 @@ Stream contract
 
 Every channel is valid/ready. A ready never depends on the valid of the same
 channel, and a valid, once raised, stays up with its data stable until taken.
+While ``rst`` is high no engine raises a ready, ``out_valid`` or
+``done_valid``, and a command offered in the first cycle after reset is taken
+at once.
 
 .. list-table::
    :header-rows: 1
@@ -245,8 +248,9 @@ reduction tree depth differs.
      - B + 6
      - B + 6
 
-The last result beat leaves one cycle after the next command can be taken.
-A reduction chain of LMUL registers pays this once per register plus the
+The two result beats go out in the cycle the next command can be taken and
+in the one after, so a gather over an LMUL 8 group with a mask takes 27
+cycles from its command to its last result beat. A reduction chain of LMUL registers pays this once per register plus the
 write and wakeup of each running register, because its micro-ops depend on
 each other.
 
@@ -264,10 +268,23 @@ on one gather or slide in eight. Indices include VLMAX, VLMAX-1 and random
 2^63, compress selects none, all or half of the elements, reductions use
 random and extreme values (all ones, the sign bit alone, the signed maximum)
 so that sums wrap, and mask operations use densities of 0, 3, 50 and 100
-percent. The whole set runs twice, first at full rate and then with 30
-percent input bubbles and 40 percent output backpressure. A flush in the
-middle of each engine's beats is followed by a checked micro-op. Each case
-counts as one test. The bound checkers are on throughout.
+percent. The whole set runs at full rate, and again for vl of VLMAX and a
+random vl with 30 percent input bubbles and 40 percent output
+backpressure. For each engine, a flush and a reset in the middle of its
+beats are each followed by a checked micro-op, which after the reset is
+offered in the first cycle. Each case counts as one test, and the bound
+checkers are on throughout. The testbench also prints the longest time from
+command to result of each operation at full rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (seed 1)
+     - Large
+     - Small
+   * - ``make unit-xlu``
+     - 3430 passed, 0 failed
+     - 3430 passed, 0 failed
 
 Limitations
 ~~~~~~~~~~~

@@ -97,8 +97,9 @@ module kok_xlu_maskops
   logic beat_number;
   logic [DLEN-1:0] beat_data;
 
-  assign cmd_ready = phase == PHASE_IDLE;
-  assign in_ready  = phase inside {PHASE_MASK, PHASE_SOURCE, PHASE_OLD};
+  // Nothing is accepted or offered while in reset
+  assign cmd_ready = !rst && phase == PHASE_IDLE;
+  assign in_ready  = !rst && phase inside {PHASE_MASK, PHASE_SOURCE, PHASE_OLD};
   assign in_fire   = in_valid && in_ready;
 
   always_ff @(posedge clk) begin
@@ -282,6 +283,7 @@ module kok_xlu_maskops
   // STAGE 3
   reg_bytes_t out_bytes;
   logic finish;
+  logic scalar_valid;
 
   assign finish = stage[STAGES-1];
 
@@ -304,12 +306,14 @@ module kok_xlu_maskops
   end
 
   always_ff @(posedge clk) begin
-    if (rst || flush) done_valid <= 1'b0;
-    else done_valid <= finish && !writes_register;
+    if (rst || flush) scalar_valid <= 1'b0;
+    else scalar_valid <= finish && !writes_register;
     done_rob_idx <= rob_idx;
     if (op == OP_CPOP) done_scalar <= XLEN'(total);
     else done_scalar <= found ? XLEN'(first) : '1;
   end
+
+  assign done_valid = !rst && !flush && scalar_valid;
 
   // OUTPUT
   always_ff @(posedge clk) begin
@@ -325,7 +329,7 @@ module kok_xlu_maskops
     end
   end
 
-  assign out_valid = out_full;
+  assign out_valid = !rst && out_full;
 
   always_comb begin
     for (int unsigned p = 0; p < VLENB; p += 16) begin

@@ -54,6 +54,9 @@ module kok_xlu_maskops_check
   assert property (@(posedge clk) disable iff (rst)
       cmd_valid |-> cmd_uop.op inside {OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA});
 
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !cmd_ready && !in_ready && !out_valid && !done_valid);
+
   a_cmd_held :
   assert property (@(posedge clk) disable iff (rst || flush)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(

@@ -140,8 +140,9 @@ module kok_xlu_perm
     end
   end
 
-  assign cmd_ready = phase == PHASE_IDLE;
-  assign in_ready  = phase inside {PHASE_MASK, PHASE_INDEX, PHASE_OLD, PHASE_SOURCE};
+  // Nothing is accepted or offered while in reset
+  assign cmd_ready = !rst && phase == PHASE_IDLE;
+  assign in_ready  = !rst && phase inside {PHASE_MASK, PHASE_INDEX, PHASE_OLD, PHASE_SOURCE};
   assign in_fire   = in_valid && in_ready;
 
   always_comb begin
@@ -547,7 +548,7 @@ module kok_xlu_perm
     end
   end
 
-  assign out_valid = out_full;
+  assign out_valid = !rst && out_full;
 
   always_comb begin
     for (int unsigned p = 0; p < VLENB; p += 16) begin

@@ -54,6 +54,9 @@ module kok_xlu_perm_check
   assert property (@(posedge clk) disable iff (rst)
       cmd_valid |-> cmd_uop.group_count != '0 && 32'(cmd_uop.group_count) <= MAX_UOPS);
 
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !cmd_ready && !in_ready && !out_valid);
+
   a_cmd_held :
   assert property (@(posedge clk) disable iff (rst || flush)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(

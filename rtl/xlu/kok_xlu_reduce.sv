@@ -132,8 +132,9 @@ module kok_xlu_reduce
   logic finish;
   logic out_full;
 
-  assign cmd_ready = phase == PHASE_IDLE;
-  assign in_ready  = phase inside {PHASE_MASK, PHASE_SOURCE, PHASE_RUNNING, PHASE_OLD};
+  // Nothing is accepted or offered while in reset
+  assign cmd_ready = !rst && phase == PHASE_IDLE;
+  assign in_ready  = !rst && phase inside {PHASE_MASK, PHASE_SOURCE, PHASE_RUNNING, PHASE_OLD};
   assign in_fire   = in_valid && in_ready;
   assign beat_last = phase == PHASE_RUNNING || beat_count;
 
@@ -348,7 +349,7 @@ module kok_xlu_reduce
     end
   end
 
-  assign out_valid = out_full;
+  assign out_valid = !rst && out_full;
   assign out_data  = out_beats[out_beat];
 
 endmodule

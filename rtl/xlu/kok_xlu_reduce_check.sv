@@ -51,6 +51,9 @@ module kok_xlu_reduce_check
   assert property (@(posedge clk) disable iff (rst)
       cmd_valid && cmd_uop.op inside {OP_WREDSUMU, OP_WREDSUM} |-> cmd_uop.sew != SEW_64);
 
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !cmd_ready && !in_ready && !out_valid);
+
   a_cmd_held :
   assert property (@(posedge clk) disable iff (rst || flush)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(

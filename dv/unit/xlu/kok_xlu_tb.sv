@@ -686,6 +686,37 @@ module kok_xlu_tb;
     #1;
   endtask
 
+  // RESET CASE
+  // A reset in the middle of a micro-op's beats. No engine offers or takes
+  // anything while reset is high, and the caller sends the next command in
+  // the first cycle after it.
+  task automatic reset_case(engine_e which);
+    uop_t uop = base_uop(OP_RGATHER, 2, 32, VLENB, 1'b1);
+    bit   quiet = 1'b1;
+    if (which == ENGINE_REDUCE) uop = base_uop(OP_REDXOR, 2, 32, VLENB, 1'b1);
+    if (which == ENGINE_MASK) uop = base_uop(OP_IOTA, 2, 32, VLENB, 1'b1);
+    uop.group_count = 4;
+    engine = which;
+    cmd_uop = uop;
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    while (!cmd_ready[which]) @(negedge clk);
+    @(posedge clk);
+    #1 cmd_valid = 1'b0;
+    in_valid = 1'b1;
+    in_data  = DLEN'($urandom);
+    @(posedge clk);
+    #1 in_valid = 1'b0;
+    rst = 1'b1;
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      if (cmd_ready != '0 || in_ready != '0 || out_valid != '0 || done_valid) quiet = 1'b0;
+      @(posedge clk);
+    end
+    #1 rst = 1'b0;
+    record(quiet, $sformatf("reset %s", which.name()));
+  endtask
+
   // SEQUENCE
   int seed = 1;
   op_e perm_ops[8] = '{
@@ -799,6 +830,13 @@ module kok_xlu_tb;
     reduce_case(OP_REDMAX, 4, 16, 2, 1'b1, 0);
     flush_case(ENGINE_MASK);
     mask_case(OP_FIRST, 1, 8, 3, 1'b1, 3);
+
+    reset_case(ENGINE_PERM);
+    perm_case(OP_SLIDEDOWN, 1'b0, 4, 32, 3, 1'b1, 5, 0);
+    reset_case(ENGINE_REDUCE);
+    reduce_case(OP_WREDSUM, 2, 64, 2, 1'b1, 2);
+    reset_case(ENGINE_MASK);
+    mask_case(OP_IOTA, 2, 64, 2, 1'b1, 50);
 
     foreach (uop_cycles[name]) begin
       $display("longest %s at full rate: %0d cycles", name, uop_cycles[name]);
