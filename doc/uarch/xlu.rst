@@ -159,6 +159,21 @@ A squashed micro-op that the network stops feeding must be removed with
 ``flush``, because the engine would otherwise wait for its beats. Committed
 micro-ops are never flushed.
 
+The checkers bound to the engines (``kok_xlu_perm_check``,
+``kok_xlu_reduce_check``, ``kok_xlu_maskops_check``) assert the contract:
+
+* no ready, result or scalar during reset
+* a command waiting for ready stays valid and unchanged
+* no beat is offered while ``in_ready`` is low, and the beats taken for a
+  micro-op equal the count in the table above, recomputed from the command
+* a result beat waiting for ready stays valid and unchanged, and beat 1
+  follows beat 0
+* every result belongs to an accepted micro-op, at most two micro-ops are
+  between command and last result beat, and a scalar is reported only for an
+  accepted ``vcpop.m`` or ``vfirst.m``, once
+* the op belongs to the engine, ``group_count`` is 1 to 8, and widening sums
+  never arrive at SEW 64
+
 Permutation engine
 ~~~~~~~~~~~~~~~~~~
 
