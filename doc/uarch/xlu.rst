@@ -285,7 +285,10 @@ random and extreme values (all ones, the sign bit alone, the signed maximum)
 so that sums wrap, and mask operations use densities of 0, 3, 50 and 100
 percent. The whole set runs at full rate, and again for vl of VLMAX and a
 random vl with 30 percent input bubbles and 40 percent output
-backpressure. For each engine, a flush and a reset in the middle of its
+backpressure. In that second run half of the permutation and ``viota``
+cases send their micro-ops back to back, so commands are taken while an
+earlier result still waits, and the testbench counts how often that
+happens. For each engine, a flush and a reset in the middle of its
 beats are each followed by a checked micro-op, which after the reset is
 offered in the first cycle. Each case counts as one test, and the bound
 checkers are on throughout. The testbench also prints the longest time from

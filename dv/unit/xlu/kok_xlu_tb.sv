@@ -104,6 +104,8 @@ module kok_xlu_tb;
   int stall_percent = 0;  // output backpressure
   int uop_cycles[string];  // longest command-to-result time per op
   string failures[$];
+  int streamed_uops = 0;  // micro-ops sent back to back
+  int overlapped = 0;  // commands taken while a result waited
 
   int errors = 0;  // protocol errors seen by the driver
 
@@ -294,6 +296,64 @@ module kok_xlu_tb;
     end
   endtask
 
+  // Back-to-back micro-ops of one engine. Commands and beats keep coming
+  // while earlier results wait for out_ready, so results queue inside the
+  // engine. The beats of all micro-ops are concatenated, counts[k] of them
+  // for micro-op k.
+  task automatic run_stream(engine_e which, uop_t uops[$], beats_t beats, int counts[$],
+                            output beats_t results);
+    int total = uops.size();
+    int start = cycle;
+    int next = 0;
+    int sent = 0;
+    int offset = 0;
+    bit accepted = 1'b0;
+    streamed_uops += total;
+    results = {};
+    engine  = which;
+    while (results.size() < BEATS * total) begin
+      bit cmd_fire;
+      bit in_fire;
+      cmd_valid = next < total && !accepted;
+      if (cmd_valid) cmd_uop = uops[next];
+      if (!in_valid) begin
+        in_valid = next < total && accepted && sent < counts[next] &&
+            ($urandom % 100) >= gap_percent;
+      end
+      if (in_valid) in_data = beats[offset+sent];
+      out_ready = ($urandom % 100) >= stall_percent;
+
+      @(negedge clk);
+      cmd_fire = cmd_valid && cmd_ready[which];
+      in_fire  = in_valid && in_ready[which];
+      if (cmd_fire && out_valid[which]) overlapped++;
+      if (out_valid[which] && out_ready) begin
+        if (out_beat[which] != results.size() % 2) protocol_error("stream: beat out of order");
+        results.push_back(out_data[which]);
+      end
+      @(posedge clk);
+      #1;
+      if (cmd_fire) accepted = 1'b1;
+      if (in_fire) begin
+        sent++;
+        in_valid = 1'b0;
+        if (sent == counts[next]) begin
+          offset += sent;
+          next++;
+          sent = 0;
+          accepted = 1'b0;
+        end
+      end
+      if (cycle - start > UOP_LIMIT * total) begin
+        protocol_error($sformatf("stream: %0d of %0d results", results.size(), BEATS * total));
+        break;
+      end
+    end
+    cmd_valid = 1'b0;
+    in_valid  = 1'b0;
+    out_ready = 1'b0;
+  endtask
+
   function automatic void append(ref beats_t beats, const ref group_t g, input int register);
     beats_t more = to_beats(g, register);
     foreach (more[i]) beats.push_back(more[i]);
@@ -356,6 +416,10 @@ module kok_xlu_tb;
     int vl = pick_vl(vlmax, vl_choice);
     int vstart = 0;
     int elements = VLENB / size;
+    bit streamed = stall_percent != 0 && ($urandom % 2) == 0;
+    uop_t uops[$];
+    beats_t all_beats;
+    int counts[$];
     logic [63:0] scalar;
     bit ok = 1'b1;
     string name;
@@ -422,6 +486,12 @@ module kok_xlu_tb;
       end
       append(beats, old, d);
       for (int k = 0; k < registers; k++) append(beats, source, k);
+      if (streamed) begin
+        uops.push_back(uop);
+        counts.push_back(beats.size());
+        foreach (beats[i]) all_beats.push_back(beats[i]);
+        continue;
+      end
       run_uop(ENGINE_PERM, uop, beats, result, unused, 1'b0);
       if (result.size() != BEATS) begin
         ok = 1'b0;
@@ -429,6 +499,15 @@ module kok_xlu_tb;
       end
       from_beat(actual, d, 0, result[0]);
       from_beat(actual, d, 1, result[1]);
+    end
+    if (streamed) begin
+      beats_t results;
+      run_stream(ENGINE_PERM, uops, all_beats, counts, results);
+      if (results.size() != BEATS * registers) ok = 1'b0;
+      for (int d = 0; d < registers && ok; d++) begin
+        from_beat(actual, d, 0, results[2*d]);
+        from_beat(actual, d, 1, results[2*d+1]);
+      end
     end
     for (int i = 0; i < registers * VLENB; i++) begin
       if (actual[i] !== expected[i]) begin
@@ -438,7 +517,7 @@ module kok_xlu_tb;
       end
     end
     name = $sformatf(
-        "%s%s sew=%0d lmul8=%0d vl=%0d vstart=%0d masked=%0d scalar=%0h",
+        "%s%s sew=%0d lmul8=%0d vl=%0d vstart=%0d masked=%0d scalar=%0h%s",
         op.name(),
         from_scalar ? ".vx" : "",
         8 * size,
@@ -446,7 +525,8 @@ module kok_xlu_tb;
         vl,
         vstart,
         masked,
-        scalar
+        scalar,
+        streamed ? " streamed" : ""
     );
     if (!ok) $display("FAIL %s", name);
     record(ok, name);
@@ -579,6 +659,10 @@ module kok_xlu_tb;
     int vl = pick_vl(vlmax, vl_choice);
     int elements = VLENB / size;
     bit scalar_result = op inside {OP_CPOP, OP_FIRST};
+    bit streamed = op == OP_IOTA && stall_percent != 0 && ($urandom % 2) == 0;
+    uop_t uops[$];
+    beats_t all_beats;
+    int counts[$];
     logic [63:0] scalar_expected;
     logic [63:0] scalar_actual;
     int count = 0;
@@ -616,6 +700,12 @@ module kok_xlu_tb;
       if (masked) append(beats, mask, 0);
       append(beats, source, 0);
       if (!scalar_result) append(beats, old, d);
+      if (streamed) begin
+        uops.push_back(uop);
+        counts.push_back(beats.size());
+        foreach (beats[i]) all_beats.push_back(beats[i]);
+        continue;
+      end
       run_uop(ENGINE_MASK, uop, beats, result, scalar_actual, scalar_result);
       if (scalar_result) begin
         if (scalar_actual !== scalar_expected) begin
@@ -627,6 +717,15 @@ module kok_xlu_tb;
       end else begin
         from_beat(actual, d, 0, result[0]);
         from_beat(actual, d, 1, result[1]);
+      end
+    end
+    if (streamed) begin
+      beats_t results;
+      run_stream(ENGINE_MASK, uops, all_beats, counts, results);
+      if (results.size() != BEATS * registers) ok = 1'b0;
+      for (int d = 0; d < registers && ok; d++) begin
+        from_beat(actual, d, 0, results[2*d]);
+        from_beat(actual, d, 1, results[2*d+1]);
       end
     end
     if (!scalar_result) begin
@@ -841,6 +940,8 @@ module kok_xlu_tb;
     foreach (uop_cycles[name]) begin
       $display("longest %s at full rate: %0d cycles", name, uop_cycles[name]);
     end
+    $display("back to back: %0d micro-ops, %0d commands taken while a result waited",
+             streamed_uops, overlapped);
     foreach (failures[i]) $display("failed: %s", failures[i]);
     $display("unit-xlu: %0d passed, %0d failed", passed, failed);
     $finish;
