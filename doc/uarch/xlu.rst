@@ -138,7 +138,9 @@ destination's elements: at SEW 8 with LMUL 1 or more that is two registers
 2·``elem_base``/VLENB, of which the engine uses the half or quarter that
 ``elem_base`` selects. ``.vx`` and ``.vi`` forms send no index. The running
 register of a reduction is vs1 for the first micro-op and the previous
-micro-op's destination for the others.
+micro-op's destination for the others. Only the last micro-op of a chain
+needs the real old destination, because the others pass it through into a
+chain register that only the next micro-op reads.
 
 .. list-table::
    :header-rows: 1
@@ -217,7 +219,7 @@ identity of the operation, and for the widening sums its elements are
 extended to 2·SEW, which fills two words per lane. A tree then combines
 words with one 64-bit SIMD operation per level and stage, then folds the
 last word from 64 to 32 bits, and from 32 to 8 bits in one more stage. The
-two beat results are combined, then the running value is added in the
+two beat results are combined, then combined with the running value in the
 result stage, which also merges element 0 into the old destination. With vl
 zero the old destination is returned unchanged. Sums wrap at the element
 width.
