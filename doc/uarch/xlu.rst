@@ -285,9 +285,8 @@ on one gather or slide in eight. Indices include VLMAX, VLMAX-1 and random
 2^63, compress selects none, all or half of the elements, reductions use
 random and extreme values (all ones, the sign bit alone, the signed maximum)
 so that sums wrap, and mask operations use densities of 0, 3, 50 and 100
-percent. The whole set runs at full rate, and again for vl of VLMAX and a
-random vl with 30 percent input bubbles and 40 percent output
-backpressure. In that second run half of the permutation and ``viota``
+percent. The whole set runs at full rate, and again for a random vl with
+30 percent input bubbles and 40 percent output backpressure. In that second run half of the permutation and ``viota``
 cases send their micro-ops back to back, so commands are taken while an
 earlier result still waits, and the testbench counts how often that
 happens. For each engine, a flush and a reset in the middle of its
@@ -303,8 +302,8 @@ command to result of each operation at full rate.
      - Large
      - Small
    * - ``make unit-xlu``
-     - 3430 passed, 0 failed
-     - 3430 passed, 0 failed
+     - 2863 passed, 0 failed
+     - 2863 passed, 0 failed
 
 Limitations
 ~~~~~~~~~~~

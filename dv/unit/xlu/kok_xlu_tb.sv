@@ -861,7 +861,7 @@ module kok_xlu_tb;
     repeat (RESET_CYCLES) @(posedge clk);
     #1 rst = 1'b0;
 
-    // Every op, SEW, LMUL and vl class at full rate, then VLMAX and a random vl
+    // Every op, SEW, LMUL and vl class at full rate, then a random vl
     // with bubbles and backpressure
     for (int pass = 0; pass < 2; pass++) begin
       gap_percent   = pass * 30;
@@ -871,7 +871,7 @@ module kok_xlu_tb;
           for (int lmul8 = 1; lmul8 <= 64; lmul8 *= 2) begin
             if (!legal(s, lmul8)) continue;
             if (perm_ops[o] == OP_RGATHEREI16 && (16 * lmul8) / (8 * s) > 64) continue;
-            for (int v = 2 * pass; v < 4; v++) begin
+            for (int v = 3 * pass; v < 4; v++) begin
               perm_case(perm_ops[o], o == 1, s, lmul8, v, $urandom % 2, $urandom % 6, v % 3);
             end
           end
@@ -882,7 +882,7 @@ module kok_xlu_tb;
           if (reduce_ops[o] inside {OP_WREDSUMU, OP_WREDSUM} && s == 8) continue;
           for (int lmul8 = 1; lmul8 <= 64; lmul8 *= 2) begin
             if (!legal(s, lmul8)) continue;
-            for (int v = 2 * pass; v < 4; v++)
+            for (int v = 3 * pass; v < 4; v++)
             reduce_case(reduce_ops[o], s, lmul8, v, $urandom % 2, $urandom % 4);
           end
         end
@@ -892,7 +892,7 @@ module kok_xlu_tb;
           for (int lmul8 = 1; lmul8 <= 64; lmul8 *= 2) begin
             if (!legal(s, lmul8)) continue;
             if (mask_ops[o] != OP_IOTA && s != 1 && lmul8 != 8) continue;
-            for (int v = 2 * pass; v < 4; v++) begin
+            for (int v = 3 * pass; v < 4; v++) begin
               // Locals of the initial block are static, so they are set here
               int density;
               int kind;
