@@ -316,7 +316,8 @@ module kok_xlu_perm
         SEW_32:  slot = slots[2][p/4];
         default: slot = slots[3][p/8];
       endcase
-      group_byte = GROUP_BYTE_W'((GROUP_BYTE_W + 3)'(slot.src) << sew) | GROUP_BYTE_W'(p % (1 << sew));
+      group_byte = GROUP_BYTE_W'((GROUP_BYTE_W + 3)'(slot.src) << sew);
+      group_byte = group_byte | GROUP_BYTE_W'(p % (1 << sew));
     end
 
     always_ff @(posedge clk) begin

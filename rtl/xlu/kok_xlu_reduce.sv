@@ -160,12 +160,16 @@ module kok_xlu_reduce
     end
   end
 
+  logic cmd_widening;
+
+  assign cmd_widening = cmd_uop.op inside {OP_WREDSUMU, OP_WREDSUM};
+
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_ready) begin
       op <= cmd_uop.op;
       sew <= cmd_uop.sew;
-      widening <= cmd_uop.op inside {OP_WREDSUMU, OP_WREDSUM};
-      width <= cmd_uop.op inside {OP_WREDSUMU, OP_WREDSUM} ? sew_e'(cmd_uop.sew + 1'b1) : cmd_uop.sew;
+      widening <= cmd_widening;
+      width <= cmd_widening ? sew_e'(cmd_uop.sew + 1'b1) : cmd_uop.sew;
       vl <= cmd_uop.vl;
       elem_base <= cmd_uop.elem_base;
       mask_active <= cmd_uop.mask_valid;
