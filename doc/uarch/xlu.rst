@@ -107,7 +107,10 @@ at once.
      - Drops the micro-op in progress and any unsent result
 
 The network must send exactly the beats listed below, in this order, and
-nothing else. Each register is sent as beat 0 then beat 1. The bound
+nothing else. Each register is sent as beat 0 then beat 1. ``in_ready``
+stays high from the cycle after the command is taken until the last beat is
+taken, so the network can send one beat per cycle at a fixed rate, with
+bubbles where it has to. The bound
 checkers assert the count and that no beat is offered while ``in_ready`` is
 low.
 
