@@ -188,7 +188,7 @@ Response
 
 Fields that a kind does not use are zero. Every accepted instruction whose epoch matched gets exactly one response, and responses come in dispatch order. The unit holds ``resp_valid`` and the fields until ``resp_ready``. A slow core stalls the unit, but never loses or reorders a response.
 
-A response is sent once the instruction can no longer trap and its result is known. For arithmetic instructions that is as soon as they are decoded, so ``RESP_DONE`` can arrive before the vector registers are written. Later vector instructions still see the new values, because the unit keeps register dependences itself. A load's response can arrive before its data has been read from memory, and a store's response before its data has been written. The memory ordering rules below say what the core must do about this.
+A response is sent once the instruction can no longer trap and its result is known. For arithmetic instructions that is as soon as they are decoded, so ``RESP_DONE`` can arrive before the vector registers are written. The exceptions are the instructions that can set ``vxsat`` (``vsaddu``, ``vsadd``, ``vssubu``, ``vssub``, ``vsmul``, ``vnclipu``, ``vnclip``) and those that return a scalar, which respond only after they have executed, because the response carries ``vxsat`` or the value. Later vector instructions still see the new values, because the unit keeps register dependences itself. A load's response can arrive before its data has been read from memory, and a store's response before its data has been written. The memory ordering rules below say what the core must do about this.
 
 Traps
 ^^^^^
@@ -229,7 +229,7 @@ When an instruction traps:
 - A load or store that faults at element *i* has performed every active element before *i* (for segments, every field before the faulting field of segment *i*). Those elements are written to the destination registers or to memory exactly as without the fault. Every other byte of the destination registers keeps its old value. A store writes no byte of element *i* or later. A load may already have read the part of element *i* that lies before the faulting page, but reads nothing after element *i* and never writes element *i* to the register.
 - Every instruction dispatched after the trapping one is discarded by the unit. It has no effect and gets no response. The core re-executes it after the trap handler, as for any trap.
 
-A fault-only-first load that faults at element *i* > 0 does not trap. It performs the elements before *i*, responds with ``RESP_VL`` and ``resp_data`` = *i*, and leaves the bytes of later elements unchanged. A fault at element 0 traps as above. The element index counts from element 0 whatever ``vstart`` is, so a load dispatched with ``vstart`` > 0 whose first fault is at element ``vstart`` is trimmed to ``vl`` = ``vstart`` rather than trapping. For a segment load the index counts segments.
+A fault-only-first load that faults at element *i* > 0 does not trap. It performs the elements before *i*, responds with ``RESP_VL`` and ``resp_data`` = *i*, and leaves the bytes of later elements unchanged. A fault at element 0 traps as above. The element index counts from element 0 whatever ``vstart`` is, so a load dispatched with ``vstart`` > 0 whose first fault is at element ``vstart`` is trimmed to ``vl`` = ``vstart`` rather than trapping. For a segment load the index counts segments, and the fields of segment *i* that come before the faulting field are written.
 
 Illegal instructions
 ^^^^^^^^^^^^^^^^^^^^
@@ -243,6 +243,8 @@ The unit raises an illegal-instruction trap for:
 - ``vmulh``, ``vmulhu``, ``vmulhsu`` and ``vsmul`` at SEW 64, which Zve64x excludes;
 - a nonzero ``vstart`` on any instruction that is not a load or store;
 - an instruction of the subset that the unit does not yet execute (see Implemented instructions).
+
+Whole-register moves (``vmv1r.v`` to ``vmv8r.v``) execute with ``vill`` set, as RVV 1.0 defines them independent of ``vtype``. Spike traps them in that case, so tests of them compare against the reference model only. A nonzero ``vstart`` on an arithmetic instruction is illegal here, which RVV 1.0 permits.
 
 Illegal instructions are taken in order. Instructions dispatched after an illegal one are discarded like those after any other trap, and the unit may accept a few of them before ``dispatch_ready`` falls.
 
@@ -566,7 +568,7 @@ Every memory access, including one that the line buffer serves, reads or writes 
 Memory ordering
 ~~~~~~~~~~~~~~~
 
-The unit keeps the order of its own accesses where they meet on one address:
+Every active byte of a committed store is written to memory exactly once, and no other byte is written. The unit keeps the order of its own accesses where they meet on one address:
 
 .. list-table::
    :header-rows: 1
