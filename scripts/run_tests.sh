@@ -5,12 +5,20 @@ set -uo pipefail
 TESTS=${TESTS:-}
 UNITS=${UNITS:-}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+TEST_JOBS=${TEST_JOBS:-$(nproc)}
 
 build_dir=build/$BUILD
 log_dir=$build_dir/logs
+result_dir=$log_dir/results
 test_list=dv/tests/tests.list
 known_list=dv/tests/known_failing.list
-mkdir -p "$log_dir"
+rm -rf "$result_dir"
+mkdir -p "$log_dir" "$result_dir"
+
+# Sub-makes run with their own job counts, not from a caller's job server.
+sub_make() {
+  MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory "$@" BUILD="$BUILD" SEED="$SEED"
+}
 
 passed=0
 failed=0
@@ -64,47 +72,106 @@ report() {
 
 show_tail() {
   ((counted_failure)) || return 0
+  [[ -f $1 ]] || return 0
   echo "------ last lines of $1"
   tail -n 15 "$1"
   echo "------"
 }
 
+# Each job leaves its counts, note and log in a result file, which the
+# summary reads in list order once every job has ended.
+record() {
+  printf '%s\n%s\n%s\n%s\n' "$2" "$3" "$4" "$5" >"$result_dir/$1.result"
+}
+
 # UNIT TESTBENCHES
 # Each testbench closes with "unit-<name>: N passed, N failed". Its counts
 # are added in, and a run without that line is a failure.
-for unit in $UNITS; do
-  name=unit-$unit
-  selected "$name" || continue
-  log=$log_dir/$name.log
-  timeout -k 10 "$TEST_TIMEOUT" "$MAKE" --no-print-directory "$name" \
+run_unit() {
+  local name=unit-$1 log=$log_dir/unit-$1.log start=$SECONDS
+  timeout -k 10 "$TEST_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory "$name" \
     BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1
-  status=$?
+  local status=$? line unit_pass unit_fail note
+  local seconds=$((SECONDS - start))
   line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [[ -z $line ]]; then
     if ((status == 124)); then
-      report "$name" 0 1 "timed out after $TEST_TIMEOUT s, log $log"
+      record "$name" 0 1 "timed out after $TEST_TIMEOUT s, log $log" "$log"
     else
-      report "$name" 0 1 "exit $status without a closing line, log $log"
+      record "$name" 0 1 "exit $status without a closing line, log $log" "$log"
     fi
-    show_tail "$log"
-    continue
+    return
   fi
   unit_pass=$(sed -E 's/.*: ([0-9]+) passed.*/\1/' <<<"$line")
   unit_fail=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$line")
-  note="$unit_pass passed, $unit_fail failed, log $log"
+  note="$unit_pass passed, $unit_fail failed, $seconds s, log $log"
   if ((status != 0 && unit_fail == 0)); then
     unit_fail=1
     note="exit $status after $note"
   elif ((status == 0 && unit_pass + unit_fail == 0)); then
-    report "$name" 0 1 "ran no test, log $log"
-    show_tail "$log"
-    continue
+    record "$name" 0 1 "ran no test, log $log" "$log"
+    return
   fi
-  report "$name" "$unit_pass" "$unit_fail" "$note"
-  show_tail "$log"
-done
+  record "$name" "$unit_pass" "$unit_fail" "$note" "$log"
+}
+
+# HARNESS AND PROGRAMS
+run_harness() {
+  local log=$log_dir/kok_sim.log
+  if timeout -k 10 "$TEST_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory \
+    "$build_dir/kok_sim" BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1; then
+    record kok_sim 1 0 ok "$log"
+  else
+    record kok_sim 0 1 "kok_sim did not build, log $log" "$log"
+  fi
+}
+
+# Each program is built by one job only, so no two jobs write the same file.
+run_program() {
+  local log=$log_dir/$1-program.log
+  if sub_make "tests/$1.elf" "tests/$1.commits" >"$log" 2>&1; then
+    record "program-$1" 1 0 ok "$log"
+  else
+    record "program-$1" 0 1 "test program did not build, log $log" "$log"
+  fi
+}
 
 # TOP-LEVEL TESTS
+# A test may be listed more than once with different options, so each line
+# gets its own log.
+run_program_test() {
+  local i=$1 name=${names[$1]} options=${options[$1]}
+  local label="$name${options:+ $options}" log=$log_dir/$name-$(($1 + 1)).log start=$SECONDS
+  local harness program
+  harness=$(sed -n 3p "$result_dir/kok_sim.result")
+  program=$(sed -n 3p "$result_dir/program-$name.result")
+  if [[ $harness != ok ]]; then
+    record "test-$i" 0 1 "not run, $harness" ""
+    return
+  fi
+  if [[ $program != ok ]]; then
+    record "test-$i" 0 1 "$program" "$log_dir/$name-program.log"
+    return
+  fi
+  # shellcheck disable=SC2086
+  timeout -k 10 "$TEST_TIMEOUT" "./$build_dir/kok_sim" --elf "tests/$name.elf" \
+    --commits "tests/$name.commits" $options --seed "$SEED" >"$log" 2>&1
+  local status=$? seconds=$((SECONDS - start))
+  if ((status == 0)); then
+    record "test-$i" 1 0 "$seconds s, log $log" "$log"
+  elif ((status == 124)); then
+    record "test-$i" 0 1 "timed out after $TEST_TIMEOUT s, log $log" "$log"
+  else
+    record "test-$i" 0 1 "exit $status, log $log" "$log"
+  fi
+}
+
+# JOB LIST
+units=()
+for unit in $UNITS; do
+  selected "unit-$unit" && units+=("$unit")
+done
+
 names=()
 options=()
 if [[ -f $test_list ]]; then
@@ -127,56 +194,110 @@ elif [[ ! -f dv/sim/sim.mk ]]; then
   harness_error="dv/sim/sim.mk is missing, so kok_sim cannot be built"
 elif [[ ! -f dv/tests/tests.mk ]]; then
   harness_error="dv/tests/tests.mk is missing, so no test program can be built"
-elif ((${#names[@]} > 0)); then
-  if ! timeout -k 10 "$TEST_TIMEOUT" "$MAKE" --no-print-directory "$build_dir/kok_sim" \
-    BUILD="$BUILD" SEED="$SEED" >"$log_dir/kok_sim.log" 2>&1; then
-    harness_error="kok_sim did not build, log $log_dir/kok_sim.log"
-    counted_failure=1
-    show_tail "$log_dir/kok_sim.log"
-  fi
 fi
 if [[ -n $harness_error ]]; then
   echo "ERROR  $harness_error"
   ((${#names[@]} == 0)) && failed=$((failed + 1))
 fi
 
-# A test may be listed more than once with different options, so each line
-# gets its own log and its program is built once.
-declare -A built=()
-for i in "${!names[@]}"; do
-  name=${names[$i]}
-  label="$name${options[$i]:+ ${options[$i]}}"
-  log=$log_dir/$name-$((i + 1)).log
-  if [[ -n $harness_error ]]; then
-    report "$label" 0 1 "not run, $harness_error"
-    continue
-  fi
-  if [[ ! -v built[$name] ]]; then
-    if "$MAKE" --no-print-directory "tests/$name.elf" "tests/$name.commits" \
-      BUILD="$BUILD" SEED="$SEED" >"$log_dir/$name-program.log" 2>&1; then
-      built[$name]=ok
+# The harness build is the longest job, so it goes first. The model's own
+# testbench replays every program, so it waits until they are built.
+programs=($(printf '%s\n' "${names[@]}" | sort -u))
+pending=()
+top_level=0
+if [[ -z $harness_error ]] && ((${#names[@]} > 0)); then
+  top_level=1
+  pending+=(harness)
+  for name in "${programs[@]}"; do
+    pending+=("program:$name")
+  done
+fi
+for unit in "${units[@]}"; do
+  pending+=("unit:$unit")
+done
+if ((top_level)); then
+  for i in "${!names[@]}"; do
+    pending+=("test:$i")
+  done
+fi
+
+ready() {
+  local name
+  case $1 in
+    unit:model)
+      ((top_level)) || return 0
+      for name in "${programs[@]}"; do
+        [[ -f $result_dir/program-$name.result ]] || return 1
+      done
+      ;;
+    test:*) [[ -f $result_dir/kok_sim.result && -f $result_dir/program-${names[${1#test:}]}.result ]] ;;
+    *) return 0 ;;
+  esac
+}
+
+start_job() {
+  case $1 in
+    harness) run_harness ;;
+    program:*) run_program "${1#program:}" ;;
+    unit:*) run_unit "${1#unit:}" ;;
+    test:*) run_program_test "${1#test:}" ;;
+  esac
+}
+
+# SCHEDULER
+# Jobs start in list order as soon as their inputs exist, up to TEST_JOBS
+# at a time.
+while ((${#pending[@]} > 0)); do
+  waiting=()
+  for job in "${pending[@]}"; do
+    if (($(jobs -rp | wc -l) < TEST_JOBS)) && ready "$job"; then
+      start_job "$job" &
     else
-      built[$name]="test program did not build, log $log_dir/$name-program.log"
+      waiting+=("$job")
+    fi
+  done
+  pending=("${waiting[@]}")
+  if ((${#pending[@]} > 0)); then
+    if [[ -z $(jobs -rp) ]]; then
+      sleep 1
+    else
+      wait -n
     fi
   fi
-  if [[ ${built[$name]} != ok ]]; then
-    report "$label" 0 1 "${built[$name]}"
-    show_tail "$log_dir/$name-program.log"
-    continue
-  fi
-  # shellcheck disable=SC2086
-  timeout -k 10 "$TEST_TIMEOUT" "./$build_dir/kok_sim" --elf "tests/$name.elf" \
-    --commits "tests/$name.commits" ${options[$i]} --seed "$SEED" >"$log" 2>&1
-  status=$?
-  if ((status == 0)); then
-    report "$label" 1 0 "log $log"
-  elif ((status == 124)); then
-    report "$label" 0 1 "timed out after $TEST_TIMEOUT s, log $log"
-  else
-    report "$label" 0 1 "exit $status, log $log"
-  fi
-  show_tail "$log"
 done
+wait
+
+# RESULTS
+# A job that left no result file ended abnormally and counts as a failure.
+read_result() {
+  local file=$result_dir/$2.result
+  if [[ ! -f $file ]]; then
+    report "$1" 0 1 "the runner recorded no result"
+    return
+  fi
+  local lines
+  mapfile -t lines <"$file"
+  report "$1" "${lines[0]}" "${lines[1]}" "${lines[2]}"
+  show_tail "${lines[3]}"
+}
+
+for unit in "${units[@]}"; do
+  read_result "unit-$unit" "unit-$unit"
+done
+if ((top_level)); then
+  if [[ $(sed -n 3p "$result_dir/kok_sim.result" 2>/dev/null) != ok ]]; then
+    echo "ERROR  kok_sim did not build, log $log_dir/kok_sim.log"
+    counted_failure=1
+    show_tail "$log_dir/kok_sim.log"
+  fi
+  for i in "${!names[@]}"; do
+    read_result "${names[$i]}${options[$i]:+ ${options[$i]}}" "test-$i"
+  done
+elif [[ -n $harness_error ]]; then
+  for i in "${!names[@]}"; do
+    report "${names[$i]}${options[$i]:+ ${options[$i]}}" 0 1 "not run, $harness_error"
+  done
+fi
 
 # Every name given in TESTS must have run.
 for name in $TESTS; do
