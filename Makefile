@@ -23,6 +23,11 @@ UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MAKEFILES))
 # Testbench models are compiled without optimisation, because their C++
 # builds take far longer than their runs.
 TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Verilator's C++ builds go through ccache where it is installed, so a
+# mutant build recompiles only the modules it changes. Paths below the
+# repository are hashed relative to it, so the mutant copies share entries.
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_BASEDIR ?= $(CURDIR)
 include $(UNIT_MAKEFILES)
 -include dv/sim/sim.mk
 -include dv/tests/tests.mk
@@ -64,16 +69,18 @@ model:
 
 # SYNTHESIS
 # The OpenROAD flow synthesizes the build from syn/config.mk into
-# build/$(BUILD)/syn, and OpenSTA times the netlist at the slow corner.
-# Every run starts from a clean synthesis so that a changed config, SDC or
-# script is never hidden by an older netlist.
+# build/$(BUILD)/syn/$(SYNTH_TOP), and OpenSTA times the netlist at the slow
+# corner. SYNTH_TOP picks one unit (kok_lane) instead of the whole block,
+# with the same config and SDC. Every run starts from a clean synthesis so
+# that a changed config, SDC or script is never hidden by an older netlist.
 .PHONY: synth
-SYNTHESIS_DIR := $(BUILD_DIR)/syn
-SYNTHESIS_RESULTS := $(SYNTHESIS_DIR)/results/asap7/$(TOP)/base
-SYNTHESIS_REPORTS := $(SYNTHESIS_DIR)/reports/asap7/$(TOP)/base
+SYNTH_TOP ?= $(TOP)
+SYNTHESIS_DIR := $(BUILD_DIR)/syn/$(SYNTH_TOP)
+SYNTHESIS_RESULTS := $(SYNTHESIS_DIR)/results/asap7/$(SYNTH_TOP)/base
+SYNTHESIS_REPORTS := $(SYNTHESIS_DIR)/reports/asap7/$(SYNTH_TOP)/base
 SYNTHESIS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTHESIS_DIR) \
-  BUILD=$(BUILD) NUM_CORES=2
+  BUILD=$(BUILD) DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=2
 
 # The RAM wrappers are synthesized as flops until they map to macros, and
 # the largest array (64 x 512 load queue slots on the large build) is past
@@ -87,10 +94,10 @@ synth:
 	TMPDIR=/tmp $(SYNTHESIS_FLOW) SYNTH_MEMORY_MAX_BITS=$(SYNTHESIS_MEMORY_MAX_BITS) synth
 	rm -rf $(SYNTHESIS_REPORTS)/timing
 	TIMING_LIBS="$$($(SYNTHESIS_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	TIMING_NETLIST=$(SYNTHESIS_RESULTS)/1_2_yosys.v TIMING_TOP=$(TOP) \
+	TIMING_NETLIST=$(SYNTHESIS_RESULTS)/1_2_yosys.v TIMING_TOP=$(SYNTH_TOP) \
 	TIMING_SDC=syn/constraint.sdc TIMING_REPORTS=$(SYNTHESIS_REPORTS)/timing \
 	  sta -no_splash -exit -threads 2 syn/timing.tcl > $(SYNTHESIS_DIR)/timing.log 2>&1 \
 	  || { tail -20 $(SYNTHESIS_DIR)/timing.log; exit 1; }
-	python3 scripts/timing_report.py --stat $(SYNTHESIS_REPORTS)/synth_stat.txt \
+	python3 scripts/timing_report.py --top $(SYNTH_TOP) --stat $(SYNTHESIS_REPORTS)/synth_stat.txt \
 	  --timing $(SYNTHESIS_REPORTS)/timing > $(SYNTHESIS_DIR)/summary.txt; \
 	  status=$$?; cat $(SYNTHESIS_DIR)/summary.txt; exit $$status

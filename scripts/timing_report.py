@@ -57,6 +57,9 @@ def unit_of(module):
 def cell_table(modules, total, total_area, top):
     if top not in modules:
         raise ReportError(f"cell report has no section for {top}")
+    # A unit synthesized alone is reported as one row.
+    if top != "kok_vpu":
+        return [(top, 1, total, total_area), ("total", "", total, total_area)]
     rows = []
     counted = 0
     for unit in UNITS:
@@ -134,7 +137,7 @@ def main():
         setup_warnings = [line for line in read(arguments.timing / "check_setup.rpt").splitlines()
                           if line.strip()]
         groups = {}
-        for group in UNITS + ["top"]:
+        for group in (UNITS if arguments.top == "kok_vpu" else []) + ["top"]:
             groups[group] = parse_unit_report(read(arguments.timing / f"unit_{group}.rpt"), group)
     except ReportError as error:
         print(f"timing_report: {error}", file=sys.stderr)

@@ -22,8 +22,9 @@ export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/keep_units.tcl
 export ADDER_MAP_FILE :=
 
 # The victim and detection-table age matrices unroll past the default
-# limit of 4,000 loop iterations.
-export SYNTH_SLANG_ARGS = --unroll-limit=100000
+# limit of 4,000 loop iterations. A unit synthesized alone keeps its
+# interface ports, which the frontend flattens into one port per signal.
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 --allow-toplevel-iface-ports
 
 # CORNERS
 export CORNER = WC

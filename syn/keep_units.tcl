@@ -12,7 +12,7 @@ foreach unit {kok_sequencer kok_rename kok_rob kok_issue kok_lane kok_xlu kok_vl
       incr kept
     }
   }
-  if {$kept == 0} {
+  if {$kept == 0 && $::env(DESIGN_NAME) eq "kok_vpu"} {
     error "keep_units: no module for unit $unit"
   }
 }
