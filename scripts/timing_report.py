@@ -42,6 +42,12 @@ def parse_stat(text):
             "area": float(cells.group(2)) if cells else None,
             "submodules": {module: int(count) for count, module in submodules},
         }
+    # A flat netlist has one module and no hierarchy section.
+    if hierarchy is None and len(modules) == 1:
+        only = next(iter(modules.values()))
+        if only["cells"] is None:
+            raise ReportError("cell report has no cell total")
+        return modules, only["cells"], only["area"]
     if hierarchy is None:
         raise ReportError("cell report has no design hierarchy section")
     total = re.search(r"^\s+(\d+)\s+([\d.Ee+-]+)\s+cells$", hierarchy, re.M)
