@@ -82,11 +82,11 @@ SYNTHESIS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTHESIS_DIR) \
   BUILD=$(BUILD) DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=2
 
-# The RAM wrappers are synthesized as flops until they map to macros, and
-# the largest array (64 x 512 load queue slots on the large build) is past
-# the flow's limit of 4,096 bits. The limit is raised for this target only,
-# so its figures are a pre-layout estimate.
-SYNTHESIS_MEMORY_MAX_BITS := 32768
+# The line data of the large build's line buffer (32 x 512) sits in the
+# two-read wrapper with byte enables, which no ASAP7 macro offers, so it is
+# synthesized as flops past the flow's limit of 4,096 bits. The limit is
+# raised for this target only until that array moves to a macro wrapper.
+SYNTHESIS_MEMORY_MAX_BITS := 16384
 
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }

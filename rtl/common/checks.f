@@ -1,0 +1,1 @@
+rtl/common/kok_ram_check.sv
