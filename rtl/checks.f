@@ -1,3 +1,4 @@
+-f rtl/common/checks.f
 rtl/check/kok_fifo_check.sv
 -f rtl/seq/checks.f
 -f rtl/rename/checks.f
