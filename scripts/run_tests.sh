@@ -5,6 +5,7 @@ set -uo pipefail
 TESTS=${TESTS:-}
 UNITS=${UNITS:-}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-2700}
 TEST_JOBS=${TEST_JOBS:-$(nproc)}
 
 build_dir=build/$BUILD
@@ -86,17 +87,18 @@ record() {
 
 # UNIT TESTBENCHES
 # Each testbench closes with "unit-<name>: N passed, N failed". Its counts
-# are added in, and a run without that line is a failure.
+# are added in, and a run without that line is a failure. A testbench target
+# builds its model too, so it gets the build limit.
 run_unit() {
   local name=unit-$1 log=$log_dir/unit-$1.log start=$SECONDS
-  timeout -k 10 "$TEST_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory "$name" \
+  timeout -k 10 "$BUILD_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory "$name" \
     BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1
   local status=$? line unit_pass unit_fail note
   local seconds=$((SECONDS - start))
   line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [[ -z $line ]]; then
     if ((status == 124)); then
-      record "$name" 0 1 "timed out after $TEST_TIMEOUT s, log $log" "$log"
+      record "$name" 0 1 "timed out after $BUILD_TIMEOUT s, log $log" "$log"
     else
       record "$name" 0 1 "exit $status without a closing line, log $log" "$log"
     fi
@@ -118,7 +120,7 @@ run_unit() {
 # HARNESS AND PROGRAMS
 run_harness() {
   local log=$log_dir/kok_sim.log
-  if timeout -k 10 "$TEST_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory \
+  if timeout -k 10 "$BUILD_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory \
     "$build_dir/kok_sim" BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1; then
     record kok_sim 1 0 ok "$log"
   else
