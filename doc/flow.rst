@@ -48,16 +48,23 @@ Targets
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
 
-CI runs ``make -k lint test elab`` for both builds from ``.ci/run``, then
-``make mutants BUILD=small`` with ``MUTANT_JOBS=4``, which spreads the mutant
-rows over four copies of the repository. The script first installs the
-RISC-V toolchain, ``dtc``, Rumur and the ``spike`` Python package. The unit
-testbench models are compiled without C++ optimisation
-(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far longer
-than their runs. A clean run of the whole ``.ci/run``, mutants included, took
-24 minutes on an 8-core machine.
+CI runs ``make -k -j N lint test elab`` for both builds from ``.ci/run``,
+where N is the number of cores (``nproc``), then ``make mutants BUILD=small``
+with ``MUTANT_JOBS`` set to N. The two builds take turns, because their test
+programs share the ``tests`` folder. The script first installs the RISC-V
+toolchain, ``dtc``, Rumur, ``ccache`` and the ``spike`` Python package.
 Verilator, slang and Yosys come with the machine image, and the script stops
 if one of them is missing.
+
+The unit testbench models are compiled without C++ optimisation
+(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far
+longer than their runs. Every Verilator build goes through ``ccache``
+(``OBJCACHE``), so a mutant build recompiles only the C++ of the module it
+changes. Each model is built once per build and run: the test target builds
+every testbench, ``kok_sim`` and each test program once, and the mutant
+copies rebuild only the testbench of their catching test.
+
+CI_TIMES_PLACEHOLDER
 
 Lint
 ----
@@ -98,9 +105,18 @@ A known failure still runs. It is reported with its reason and does not fail
 the target, and a listed test that passes is marked as such. The target
 ends with a summary line of the form ``N passed, N failed``, in which known
 failures are counted apart. ``TESTS="a unit-b"`` runs only the named tests
-and testbenches, and a name that matches neither fails the run. Each test and
-testbench has a wall-clock limit of ``TEST_TIMEOUT`` seconds (900 unless
-set), and a test that reaches it fails.
+and testbenches, and a name that matches neither fails the run. Each top-level run
+has a wall-clock limit of ``TEST_TIMEOUT`` seconds (900 unless set). Each
+testbench target and the ``kok_sim`` build compile a model first, so they
+have ``BUILD_TIMEOUT`` seconds (2,700 unless set). A test that reaches its
+limit fails.
+
+The runner starts up to ``TEST_JOBS`` jobs at once (the number of cores
+unless set). The ``kok_sim`` build goes first, then each test program, the
+unit testbenches and the top-level runs, each as soon as its harness and
+program exist. The reference model's testbench waits for every program,
+because it replays their Spike logs. The result lines are printed in list
+order once every job has ended, each with its wall time.
 
 Logs are written to ``build/$(BUILD)/logs/``, and the last lines of a failing
 log are printed.
@@ -200,7 +216,12 @@ the same libraries. The flow is found through ``FLOW_HOME``, which must name
 the ``flow`` folder of an OpenROAD-flow-scripts installation with its own
 Yosys and OpenROAD. OpenSTA (``sta``) and ``python3`` must be on ``PATH``.
 Each run starts with the flow's ``clean_synth``, writes into
-``build/$(BUILD)/syn`` and uses two threads.
+``build/$(BUILD)/syn/<top>`` and uses two threads.
+
+``SYNTH_TOP`` synthesizes one unit alone from the same config and SDC, for
+example ``make synth BUILD=small SYNTH_TOP=kok_lane``. The unit's interface
+ports become one port per signal (``cmd.pipe_cmd``), every port gets the
+block's port constraints, and the report gives the unit as one row.
 
 The flow reads ``syn/config.mk`` and ``syn/constraint.sdc``, which are meant
 to serve ``make pnr`` as well. The settings that differ from the flow's
@@ -228,8 +249,18 @@ defaults are listed below.
    * - ``SYNTH_CANONICALIZE_TCL = syn/keep_units.tcl``
      - keeps every unit as its own module, so cells and paths can be
        reported per unit. Logic is not optimized across unit boundaries
+   * - ``SYNTH_SLANG_ARGS += --allow-toplevel-iface-ports``
+     - lets a unit with interface ports be synthesized alone
    * - ``CORNER = WC``, ``CORNERS = WC BC``
      - maps at the slow corner and gives the layout flow both corners
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the corner's cell libraries and the macros' liberty views
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+       ``fakeregfile_128x64``, which the flow reads as black boxes in place of
+       their simulation models in ``rtl/common``
+   * - ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``
+     - keeps cells 2 um off the macros, and accepts the macros' empty layouts
 
 Constraints
 ~~~~~~~~~~~
@@ -274,42 +305,16 @@ RAM arrays
 ~~~~~~~~~~
 
 The flow refuses an inferred memory of more than 4,096 bits
-(``SYNTH_MEMORY_MAX_BITS``), and these RAM wrapper instances are larger:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 20 15 20
-
-   * - Instance
-     - Wrapper
-     - Build
-     - Words x bits
-   * - ``u_vlsu.u_ldq.u_slots``
-     - ``kok_ram_1r1w``
-     - large
-     - 64 x 512
-   * - ``u_lbuf.u_mshr.g_beat[0].u_data``
-     - ``kok_ram_1r1w``
-     - large
-     - 48 x 512
-   * - ``u_lbuf.u_lines.u_data``
-     - ``kok_ram_2r1w``
-     - large
-     - 32 x 512
-   * - ``u_vlsu.u_stq.u_addresses``
-     - ``kok_ram_1r1w``
-     - large
-     - 256 x 52
-   * - ``u_vlsu.u_ldq.u_slots``
-     - ``kok_ram_1r1w``
-     - small
-     - 32 x 512
-
-The wrappers do not map to the fakeram macros yet, so ``make synth`` raises
-the limit to 32,768 bits on the command line and synthesizes these arrays as
-flops. Cell counts, area and the paths through these arrays are therefore a
-pre-layout estimate only. ``syn/config.mk`` keeps the flow's limit, so
-``make pnr`` will refuse the arrays until the wrappers map to macros.
+(``SYNTH_MEMORY_MAX_BITS``). The RAM wrappers map every larger
+``kok_ram_1r1w`` onto register file macros, as listed in the RAM macros
+section of the microarchitecture note. One array is still larger and outside
+a macro: the large build's line data (``u_lbuf.u_lines.u_data``, 32 x 512 in
+``kok_ram_2r1w``). ``make synth`` therefore raises the limit to 16,384 bits
+on the command line and synthesizes that array as flops, so the large
+build's cell count, area and paths through it are a pre-layout estimate.
+``syn/config.mk`` keeps the flow's limit, so ``make pnr`` will refuse that
+array until it moves to a macro wrapper. The small build has no array over
+the limit outside a macro.
 
 Reports
 ~~~~~~~
