@@ -121,6 +121,57 @@ order once every job has ended, each with its wall time.
 Logs are written to ``build/$(BUILD)/logs/``, and the last lines of a failing
 log are printed.
 
+Model checking
+--------------
+
+``make model`` runs the Rumur models in ``dv/murphi`` with two threads each.
+Each is generated, compiled with ``-O2 -mcx16`` and run with a limit of five
+minutes. Then every deliberate test bug listed in ``dv/murphi/run.py`` is
+written into a copy of its model, which must fail with the named property.
+Idle fields are undefined in every model, so that states differ only in what
+matters.
+
+``kok_messages`` works at the level of messages between the load-store unit,
+the line buffer and memory. The interface specification gives its sizes and
+properties.
+
+``kok_lookup`` models the line buffer cycle by cycle. One rule is one clock
+cycle of the lookup stage, the hit read, the store stage and store update,
+the wait buffer, fill delivery and install. Its inputs in each cycle are a
+load and a store offered by the load-store unit, an R response for any
+outstanding ID, a B response for the oldest write, and the choice among
+ready waiting requests. The program is three loads or stores over two memory
+lines of two words, in every combination, with two MSHRs, two wait buffer
+entries and two outstanding writes. Loads are offered only once every older
+overlapping store is acknowledged, and stores once every older load is
+accepted, as the load-store unit does. The victim is chosen a cycle ahead
+among lines that no hit read or store update pins: the lowest invalid line,
+else the least recently used one, with the other candidate as second choice.
+
+It runs at two buffer sizes. With two buffer lines and two memory lines a
+fill never has to evict a held line, so ``kok_lookup_one_line`` runs the
+same model with one buffer line, where the victim compares decide every
+install. The properties are:
+
+- every load returns exactly the program-order value of each word it reads
+- a hit read finds its line still held, and a store update finds its line
+- no R response returns while a write of its line awaits B
+- no line is held twice, and a held line matches memory unless a write of
+  it is in flight
+- an accepted load waits in exactly one place (lookup stage, hit read, an
+  MSHR list or the wait buffer)
+- every operation can still complete from every reachable state
+
+The model leaves out the skid registers, invalidation and error responses
+(both are in ``kok_messages``), the detection table and temporal bits
+(every fill may allocate, and recency alone orders victims), touch bitmaps,
+the trace port, bypass loads, multi-beat fills and the AR and AW queues. A B
+response arrives at most every other cycle. The second victim choice is
+never needed at either size. Reaching it takes three memory lines and four
+operations, which gave 2.8 million states and did not finish the liveness
+check within the limit. The liveness property asks only that completion stay
+reachable, so starvation under an unfair order of inputs is not checked.
+
 Mutants
 -------
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -7,7 +8,14 @@ HERE = pathlib.Path(__file__).resolve().parent
 BUILD = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/model").resolve()
 TIMEOUT = 300
 
-MODELS = ["kok_messages"]
+# Each check runs one model source with some of its constants changed. The
+# lookup pipeline with one buffer line is the smallest size at which a fill
+# must evict a line that a hit or a store update is using.
+MODELS = {
+    "kok_messages": ("kok_messages", {}),
+    "kok_lookup": ("kok_lookup", {}),
+    "kok_lookup_one_line": ("kok_lookup", {"SLOTS": "1"}),
+}
 
 # Deliberate test bugs: each is applied to a copy of its model and must make the check fail.
 PLANTED = [
@@ -28,6 +36,26 @@ PLANTED = [
      "        if s < BUFFER_LINES then slots[s].valid := false; endif;\n      endif;\n",
      "",
      "a resident line matches memory or a write in flight"),
+    ("kok_lookup_one_line", "victim-ignores-lookup-hit",
+     "        if victim_first != hit_slot & victim_first != store_hit",
+     "        if victim_first != store_hit",
+     "hit read a line that was replaced"),
+    ("kok_lookup_one_line", "install-takes-update-port",
+     "      elsif update_valid then\n        fill_starved := true;",
+     "      elsif false then\n        fill_starved := true;",
+     "store update landed on another line"),
+    ("kok_lookup", "store-passes-waiting-load",
+     "    store_go := !mshr_of_line(line) & !wait_of_line(line)",
+     "    store_go := !mshr_of_line(line)",
+     "load returned data other than program order gives"),
+    ("kok_lookup", "lookup-ignores-pending-write",
+     "    look_wait_write := write_pending(line);",
+     "    look_wait_write := false;",
+     "read returned while a write of its line awaits B"),
+    ("kok_lookup", "join-after-pop",
+     "    mshrs[completed[0]].joinable := false;\n",
+     "",
+     "a load waits in one place only"),
 ]
 
 
@@ -47,15 +75,26 @@ def check(name, text):
     return run.returncode == 0 and "No error found" in run.stdout, run.stdout, states
 
 
+def source(model):
+    """The model's text with its constants changed as MODELS lists them."""
+    name, constants = MODELS[model]
+    text = (HERE / f"{name}.m").read_text()
+    for constant, value in constants.items():
+        text, count = re.subn(rf"^(\s*{constant}:\s*)\d+;", rf"\g<1>{value};", text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"{model}: constant {constant} is not declared once in {name}.m")
+    return text
+
+
 def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     failures = 0
     for model in MODELS:
-        passed, output, states = check(model, (HERE / f"{model}.m").read_text())
+        passed, output, states = check(model, source(model))
         print(f"{model}: {'pass' if passed else 'FAIL'} {states[-1] if states else ''}")
         failures += not passed
     for model, name, old, new, expected in PLANTED:
-        text = (HERE / f"{model}.m").read_text()
+        text = source(model)
         if text.count(old) != 1:
             print(f"{model}/{name}: FAIL, the text to replace is not found exactly once")
             failures += 1
