@@ -42,7 +42,7 @@ def copy_repository(root, work):
     )
 
 
-def run_make(work, target, build, seed, log, timeout):
+def run_make(work, target, build, seed, log, timeout, env=None):
     command = [os.environ.get("MAKE", "make"), "--no-print-directory", "-C", str(work)]
     command += shlex.split(target) + [f"BUILD={build}", f"SEED={seed}"]
     start = time.monotonic()
@@ -52,7 +52,7 @@ def run_make(work, target, build, seed, log, timeout):
         try:
             process = subprocess.run(
                 command, stdout=stream, stderr=subprocess.STDOUT, timeout=timeout,
-                stdin=subprocess.DEVNULL,
+                stdin=subprocess.DEVNULL, env=env,
             )
             status = process.returncode
         except subprocess.TimeoutExpired:
@@ -179,10 +179,16 @@ def main():
         tests = sorted({row["test"] for row in to_run})
         baseline = {}
 
+        # The clean run compiles everything afresh, so that the mutant time
+        # limit is measured against a whole build and not against ccache hits.
+        # Its objects still go into the cache for the mutant builds.
+        baseline_env = dict(os.environ, CCACHE_RECACHE="1")
+
         def run_baseline(worker):
             for test in tests[worker::jobs]:
                 log = logs / f"baseline-{test.replace(' ', '_')}.log"
-                status, seconds = run_make(works[worker], test, args.build, args.seed, log, 3600)
+                status, seconds = run_make(works[worker], test, args.build, args.seed, log, 3600,
+                                           baseline_env)
                 baseline[test] = seconds if status == 0 else None
                 state = f"passed in {seconds:.0f} s" if status == 0 else "FAILED"
                 print(f"mutants: baseline {test} {state}, log {log}", flush=True)
