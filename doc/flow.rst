@@ -59,12 +59,44 @@ if one of them is missing.
 The unit testbench models are compiled without C++ optimisation
 (``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far
 longer than their runs. Every Verilator build goes through ``ccache``
-(``OBJCACHE``), so a mutant build recompiles only the C++ of the module it
-changes. Each model is built once per build and run: the test target builds
+(``OBJCACHE``), so a mutant build can reuse the compiled C++ of every file
+that its change leaves as it was. Each model is built once per build and run: the test target builds
 every testbench, ``kok_sim`` and each test program once, and the mutant
 copies rebuild only the testbench of their catching test.
 
-CI_TIMES_PLACEHOLDER
+The whole of ``.ci/run`` was timed on the code of 2026-12-20 in a fresh
+clone with an empty ``ccache``, on an 8-core machine while other jobs kept
+its load average near 20. Every check passed in the runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Cores
+     - Large build
+     - Small build
+     - Mutants
+     - Whole script
+   * - 2 (``taskset -c 0,1``)
+     - 13 min 23 s
+     - 7 min 44 s
+     - 24 min 25 s
+     - 45 min 33 s
+   * - 8 (all)
+     - 7 min 34 s
+     - 4 min 44 s
+     - 13 min 34 s
+     - about 26 min
+
+The 8-core mutant time comes from a second run after the clean runs were
+made to compile afresh (the first run timed out four sequencer mutants
+against cached clean runs), so the 8-core total adds up the two runs. The
+2-core run predates that change, which adds five testbench builds to it.
+The times are per build of ``make lint test elab``. Lint, tests and
+elaboration of both builds miss the ten-minute aim on either machine, and
+the whole 2-core run stays well inside CI's limit of 120 minutes. Each build's time goes
+mostly into Verilator builds (``kok_sim`` at ``-O2``, and the sequencer and
+execution testbenches), and the mutants into one testbench build each.
 
 Lint
 ----
@@ -250,7 +282,8 @@ mutant. A build error is not a kill, and such a row is reported as
 ``not-built``. A row whose line can no longer be found is reported as
 ``line-gone``. A run that passes the wall-clock limit of five times the
 clean run, or two minutes at least, is a ``timeout`` and counts as a
-survivor.
+survivor. The clean run compiles its testbench afresh (``CCACHE_RECACHE``),
+so the limit is measured against a whole build and not against cache hits.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
@@ -438,11 +471,32 @@ of each unit is listed below, with slack in picoseconds.
      - 785
      - ``u_vlsu`` ``u_stq.retire_ptr`` to ``status_busy``
 
-More than half of the flops in ``kok_vlsu`` and ``kok_lbuf`` belong to RAM
-wrapper arrays, so their cells and area will shrink once the wrappers map
-to macros. Note that the worst lane path crosses three units before it
+These figures were measured before the RAM wrappers mapped to macros. More
+than half of the flops in ``kok_vlsu`` and ``kok_lbuf`` were RAM wrapper
+arrays then, and the small build's load-queue slots now sit in macros. Note
+that the worst lane path crosses three units before it
 reaches a register bank, and it has no wire delay yet. ``check_setup`` reports ``axi_bready`` and
 ``axi_rready`` as unconstrained, because they depend only on ``rst``.
+
+The lane was also synthesized alone with
+``make synth BUILD=small SYNTH_TOP=kok_lane``, on the lane RTL before its
+datapath rewrite (code of 2026-12-20). It has 74,079 cells, 8,790 um2 of
+cell area and 7,209 flops. With the block's port constraints on every lane
+port it meets setup with 555 ps to spare, from ``cmd.net_cmd`` to a bank read
+register. This slack is not comparable with the block's, whose worst lane
+path starts in two other units.
+
+The lane with its rewritten datapath, which adds the multiply-accumulate
+and divide pipes, was not measured. Its run of the same target was stopped
+after 40 minutes in ABC on the loaded machine, past the half hour allowed
+for one synthesis run.
+
+The load-store unit of the small build was synthesized alone with
+``make synth BUILD=small SYNTH_TOP=kok_vlsu`` once its load-queue slots had
+moved to twelve ``fakeregfile_32x46`` macros. It has 99,411 cells and
+14,100 um2 of area with the macros, against 183,311 cells in the block run
+above, and meets setup with 269 ps to spare, from ``ctrl.squash`` to
+``mem_uop.ready``.
 
 The large build has not been measured yet. A run of
 ``make synth BUILD=large`` spends most of its time in ABC, about ten minutes

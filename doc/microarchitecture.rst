@@ -115,6 +115,61 @@ Interfaces between units
 
 A receiver's ready never depends on the valid of the same interface. ``kok_vrf_if`` and ``kok_lbuf_if`` responses carry no ready, because the requester reserves room before it asks.
 
+RAM macros
+==========
+
+Every RAM sits behind a wrapper in ``rtl/common``. ``kok_ram_1r1w`` has one read port and one write port and writes whole words. ``kok_ram_2r1w`` has two read ports, one write port and byte write enables, and serves the register file banks. In both, a read is registered, the data holds until the next read, and a read of the word written in the same cycle returns the old word.
+
+A wrapper whose array holds 4,096 bits or fewer keeps it in flops. A larger ``kok_ram_1r1w`` is tiled onto the ASAP7 register file macros: the smallest of ``fakeregfile_32x46`` and ``fakeregfile_64x64`` that holds every word, or ``fakeregfile_128x64`` stacked in depth. Columns sit side by side on the same address, and rows of a deeper array are selected by the upper address bits, with the read data picked by the row of the last read. The macros' write masks are tied high, so a write always replaces a whole word. Their liberty views give 218 ps from clock to read data and 50 ps of setup.
+
+We use the register file macros rather than the one-port ``fakeram``, because every large array is written by one agent and read by another in the same cycle (R beats against fill delivery, load responses against merges, address generation against drain). A one-port macro would need an arbiter and a stall on each of those paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instance
+     - Build
+     - Words x bits
+     - Macro
+     - Count
+   * - Load-queue slots
+     - ``u_vlsu.u_ldq.u_slots``
+     - large
+     - 64 x 512
+     - ``fakeregfile_64x64``
+     - 8
+   * - Load-queue slots
+     - ``u_vlsu.u_ldq.u_slots``
+     - small
+     - 32 x 512
+     - ``fakeregfile_32x46``
+     - 12
+   * - MSHR fill data
+     - ``u_lbuf.u_mshr.g_beat[0].u_data``
+     - large
+     - 48 x 512
+     - ``fakeregfile_64x64``
+     - 8
+   * - Store address queue
+     - ``u_vlsu.u_stq.u_addresses``
+     - large
+     - 256 x 52
+     - ``fakeregfile_128x64``
+     - 2
+   * - Line data
+     - ``u_lbuf.u_lines.u_data``
+     - large
+     - 32 x 512
+     - flops today, ``fakeregfile_32x46`` planned
+     - 12
+
+Note that the 48 MSHRs leave 16 words of each 64-word macro unused. The small build's load-queue slots take 46-bit columns (552 bits for 512) because 32 words match the queue exactly, at about half the area of eight 64-word macros.
+
+The line data still uses ``kok_ram_2r1w``, because a store that hits a held line writes only its own bytes and no ASAP7 macro has a write mask. It can move to ``kok_ram_1r1w`` on twelve ``fakeregfile_32x46`` once the store update writes whole lines, merging the store bytes into a read of the line. Until then ``make synth`` keeps it in flops by raising the flow's memory limit. Every other array of the small build holds 4,096 bits or fewer (the line data exactly 4,096), and so do the register file banks of both builds (32 rows of 64 bits on the large build).
+
+The assertions in ``kok_ram_check`` are bound to every wrapper instance. They require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch, and known enables and addresses.
+
 .. include:: uarch/sequencer.rst
 
 .. include:: uarch/rename.rst
