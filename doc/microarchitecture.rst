@@ -168,7 +168,7 @@ Note that the 48 MSHRs leave 16 words of each 64-word macro unused. The small bu
 
 The line data still uses ``kok_ram_2r1w``, because a store that hits a held line writes only its own bytes and no ASAP7 macro has a write mask. It can move to ``kok_ram_1r1w`` on twelve ``fakeregfile_32x46`` once the store update writes whole lines, merging the store bytes into a read of the line. Until then ``make synth`` keeps it in flops by raising the flow's memory limit. Every other array of the small build holds 4,096 bits or fewer (the line data exactly 4,096), and so do the register file banks of both builds (32 rows of 64 bits on the large build).
 
-The assertions in ``kok_ram_check`` are bound to every wrapper instance. They require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch, and known enables and addresses.
+The assertions in ``kok_ram_check`` are bound to every wrapper instance in the top-level tests. From the second cycle on, they require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch.
 
 .. include:: uarch/sequencer.rst
 
