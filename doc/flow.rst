@@ -48,16 +48,55 @@ Targets
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
 
-CI runs ``make -k lint test elab`` for both builds from ``.ci/run``, then
-``make mutants BUILD=small`` with ``MUTANT_JOBS=4``, which spreads the mutant
-rows over four copies of the repository. The script first installs the
-RISC-V toolchain, ``dtc``, Rumur and the ``spike`` Python package. The unit
-testbench models are compiled without C++ optimisation
-(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far longer
-than their runs. A clean run of the whole ``.ci/run``, mutants included, took
-24 minutes on an 8-core machine.
+CI runs ``make -k -j N lint test elab`` for both builds from ``.ci/run``,
+where N is the number of cores (``nproc``), then ``make mutants BUILD=small``
+with ``MUTANT_JOBS`` set to N. The two builds take turns, because their test
+programs share the ``tests`` folder. The script first installs the RISC-V
+toolchain, ``dtc``, Rumur, ``ccache`` and the ``spike`` Python package.
 Verilator, slang and Yosys come with the machine image, and the script stops
 if one of them is missing.
+
+The unit testbench models are compiled without C++ optimisation
+(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far
+longer than their runs. Every Verilator build goes through ``ccache``
+(``OBJCACHE``), so a mutant build can reuse the compiled C++ of every file
+that its change leaves as it was. Each model is built once per build and run: the test target builds
+every testbench, ``kok_sim`` and each test program once, and the mutant
+copies rebuild only the testbench of their catching test.
+
+The whole of ``.ci/run`` was timed on the code of 2026-12-20 in a fresh
+clone with an empty ``ccache``, on an 8-core machine while other jobs kept
+its load average near 20. Every check passed in the runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Cores
+     - Large build
+     - Small build
+     - Mutants
+     - Whole script
+   * - 2 (``taskset -c 0,1``)
+     - 13 min 23 s
+     - 7 min 44 s
+     - 24 min 25 s
+     - 45 min 33 s
+   * - 8 (all)
+     - 7 min 34 s
+     - 4 min 44 s
+     - 13 min 34 s
+     - about 26 min
+
+The 8-core mutant time comes from a second run after the clean runs were
+made to compile afresh (the first run timed out four sequencer mutants
+against cached clean runs), so the 8-core total adds up the two runs. The
+2-core run predates that change, which adds five testbench builds to it.
+The times are per build of ``make lint test elab``. Lint, tests and
+elaboration of both builds miss the ten-minute aim on either machine, and
+the whole 2-core run stays well inside CI's limit of 120 minutes. Each build's time goes
+mostly into Verilator builds (``kok_sim`` at ``-O2``, and the sequencer and
+execution testbenches), and the mutants into one testbench build each.
 
 Lint
 ----
@@ -98,12 +137,72 @@ A known failure still runs. It is reported with its reason and does not fail
 the target, and a listed test that passes is marked as such. The target
 ends with a summary line of the form ``N passed, N failed``, in which known
 failures are counted apart. ``TESTS="a unit-b"`` runs only the named tests
-and testbenches, and a name that matches neither fails the run. Each test and
-testbench has a wall-clock limit of ``TEST_TIMEOUT`` seconds (900 unless
-set), and a test that reaches it fails.
+and testbenches, and a name that matches neither fails the run. Each top-level run
+has a wall-clock limit of ``TEST_TIMEOUT`` seconds (900 unless set). Each
+testbench target and the ``kok_sim`` build compile a model first, so they
+have ``BUILD_TIMEOUT`` seconds (2,700 unless set). A test that reaches its
+limit fails.
+
+The runner starts up to ``TEST_JOBS`` jobs at once (the number of cores
+unless set). The ``kok_sim`` build goes first, then each test program, the
+unit testbenches and the top-level runs, each as soon as its harness and
+program exist. The reference model's testbench waits for every program,
+because it replays their Spike logs. The result lines are printed in list
+order once every job has ended, each with its wall time.
 
 Logs are written to ``build/$(BUILD)/logs/``, and the last lines of a failing
 log are printed.
+
+Model checking
+--------------
+
+``make model`` runs the Rumur models in ``dv/murphi`` with two threads each.
+Each is generated, compiled with ``-O2 -mcx16`` and run with a limit of five
+minutes. Then every deliberate test bug listed in ``dv/murphi/run.py`` is
+written into a copy of its model, which must fail with the named property.
+Idle fields are undefined in every model, so that states differ only in what
+matters.
+
+``kok_messages`` works at the level of messages between the load-store unit,
+the line buffer and memory. The interface specification gives its sizes and
+properties.
+
+``kok_lookup`` models the line buffer cycle by cycle. One rule is one clock
+cycle of the lookup stage, the hit read, the store stage and store update,
+the wait buffer, fill delivery and install. Its inputs in each cycle are a
+load and a store offered by the load-store unit, an R response for any
+outstanding ID, a B response for the oldest write, and the choice among
+ready waiting requests. The program is three loads or stores over two memory
+lines of two words, in every combination, with two MSHRs, two wait buffer
+entries and two outstanding writes. Loads are offered only once every older
+overlapping store is acknowledged, and stores once every older load is
+accepted, as the load-store unit does. The victim is chosen a cycle ahead
+among lines that no hit read or store update pins: the lowest invalid line,
+else the least recently used one, with the other candidate as second choice.
+
+It runs at two buffer sizes. With two buffer lines and two memory lines a
+fill never has to evict a held line, so ``kok_lookup_one_line`` runs the
+same model with one buffer line, where the victim compares decide every
+install. The properties are:
+
+- every load returns exactly the program-order value of each word it reads
+- a hit read finds its line still held, and a store update finds its line
+- no R response returns while a write of its line awaits B
+- no line is held twice, and a held line matches memory unless a write of
+  it is in flight
+- an accepted load waits in exactly one place (lookup stage, hit read, an
+  MSHR list or the wait buffer)
+- every operation can still complete from every reachable state
+
+The model leaves out the skid registers, invalidation and error responses
+(both are in ``kok_messages``), the detection table and temporal bits
+(every fill may allocate, and recency alone orders victims), touch bitmaps,
+the trace port, bypass loads, multi-beat fills and the AR and AW queues. A B
+response arrives at most every other cycle. The second victim choice is
+never needed at either size. Reaching it takes three memory lines and four
+operations, which gave 2.8 million states and did not finish the liveness
+check within the limit. The liveness property asks only that completion stay
+reachable, so starvation under an unfair order of inputs is not checked.
 
 Mutants
 -------
@@ -183,7 +282,8 @@ mutant. A build error is not a kill, and such a row is reported as
 ``not-built``. A row whose line can no longer be found is reported as
 ``line-gone``. A run that passes the wall-clock limit of five times the
 clean run, or two minutes at least, is a ``timeout`` and counts as a
-survivor.
+survivor. The clean run compiles its testbench afresh (``CCACHE_RECACHE``),
+so the limit is measured against a whole build and not against cache hits.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
@@ -200,7 +300,12 @@ the same libraries. The flow is found through ``FLOW_HOME``, which must name
 the ``flow`` folder of an OpenROAD-flow-scripts installation with its own
 Yosys and OpenROAD. OpenSTA (``sta``) and ``python3`` must be on ``PATH``.
 Each run starts with the flow's ``clean_synth``, writes into
-``build/$(BUILD)/syn`` and uses two threads.
+``build/$(BUILD)/syn/<top>`` and uses two threads.
+
+``SYNTH_TOP`` synthesizes one unit alone from the same config and SDC, for
+example ``make synth BUILD=small SYNTH_TOP=kok_lane``. The unit's interface
+ports become one port per signal (``cmd.pipe_cmd``), every port gets the
+block's port constraints, and the report gives the unit as one row.
 
 The flow reads ``syn/config.mk`` and ``syn/constraint.sdc``, which are meant
 to serve ``make pnr`` as well. The settings that differ from the flow's
@@ -228,8 +333,18 @@ defaults are listed below.
    * - ``SYNTH_CANONICALIZE_TCL = syn/keep_units.tcl``
      - keeps every unit as its own module, so cells and paths can be
        reported per unit. Logic is not optimized across unit boundaries
+   * - ``SYNTH_SLANG_ARGS += --allow-toplevel-iface-ports``
+     - lets a unit with interface ports be synthesized alone
    * - ``CORNER = WC``, ``CORNERS = WC BC``
      - maps at the slow corner and gives the layout flow both corners
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the corner's cell libraries and the macros' liberty views
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+       ``fakeregfile_128x64``, which the flow reads as black boxes in place of
+       their simulation models in ``rtl/common``
+   * - ``MACRO_PLACE_HALO = 2 2``, ``GDS_ALLOW_EMPTY = fake.*``
+     - keeps cells 2 um off the macros, and accepts the macros' empty layouts
 
 Constraints
 ~~~~~~~~~~~
@@ -274,42 +389,16 @@ RAM arrays
 ~~~~~~~~~~
 
 The flow refuses an inferred memory of more than 4,096 bits
-(``SYNTH_MEMORY_MAX_BITS``), and these RAM wrapper instances are larger:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 20 15 20
-
-   * - Instance
-     - Wrapper
-     - Build
-     - Words x bits
-   * - ``u_vlsu.u_ldq.u_slots``
-     - ``kok_ram_1r1w``
-     - large
-     - 64 x 512
-   * - ``u_lbuf.u_mshr.g_beat[0].u_data``
-     - ``kok_ram_1r1w``
-     - large
-     - 48 x 512
-   * - ``u_lbuf.u_lines.u_data``
-     - ``kok_ram_2r1w``
-     - large
-     - 32 x 512
-   * - ``u_vlsu.u_stq.u_addresses``
-     - ``kok_ram_1r1w``
-     - large
-     - 256 x 52
-   * - ``u_vlsu.u_ldq.u_slots``
-     - ``kok_ram_1r1w``
-     - small
-     - 32 x 512
-
-The wrappers do not map to the fakeram macros yet, so ``make synth`` raises
-the limit to 32,768 bits on the command line and synthesizes these arrays as
-flops. Cell counts, area and the paths through these arrays are therefore a
-pre-layout estimate only. ``syn/config.mk`` keeps the flow's limit, so
-``make pnr`` will refuse the arrays until the wrappers map to macros.
+(``SYNTH_MEMORY_MAX_BITS``). The RAM wrappers map every larger
+``kok_ram_1r1w`` onto register file macros, as listed in the RAM macros
+section of the microarchitecture note. One array is still larger and outside
+a macro: the large build's line data (``u_lbuf.u_lines.u_data``, 32 x 512 in
+``kok_ram_2r1w``). ``make synth`` therefore raises the limit to 16,384 bits
+on the command line and synthesizes that array as flops, so the large
+build's cell count, area and paths through it are a pre-layout estimate.
+``syn/config.mk`` keeps the flow's limit, so ``make pnr`` will refuse that
+array until it moves to a macro wrapper. The small build has no array over
+the limit outside a macro.
 
 Reports
 ~~~~~~~
@@ -382,11 +471,32 @@ of each unit is listed below, with slack in picoseconds.
      - 785
      - ``u_vlsu`` ``u_stq.retire_ptr`` to ``status_busy``
 
-More than half of the flops in ``kok_vlsu`` and ``kok_lbuf`` belong to RAM
-wrapper arrays, so their cells and area will shrink once the wrappers map
-to macros. Note that the worst lane path crosses three units before it
+These figures were measured before the RAM wrappers mapped to macros. More
+than half of the flops in ``kok_vlsu`` and ``kok_lbuf`` were RAM wrapper
+arrays then, and the small build's load-queue slots now sit in macros. Note
+that the worst lane path crosses three units before it
 reaches a register bank, and it has no wire delay yet. ``check_setup`` reports ``axi_bready`` and
 ``axi_rready`` as unconstrained, because they depend only on ``rst``.
+
+The lane was also synthesized alone with
+``make synth BUILD=small SYNTH_TOP=kok_lane``, on the lane RTL before its
+datapath rewrite (code of 2026-12-20). It has 74,079 cells, 8,790 um2 of
+cell area and 7,209 flops. With the block's port constraints on every lane
+port it meets setup with 555 ps to spare, from ``cmd.net_cmd`` to a bank read
+register. This slack is not comparable with the block's, whose worst lane
+path starts in two other units.
+
+The lane with its rewritten datapath, which adds the multiply-accumulate
+and divide pipes, was not measured. Its run of the same target was stopped
+after 40 minutes in ABC on the loaded machine, past the half hour allowed
+for one synthesis run.
+
+The load-store unit of the small build was synthesized alone with
+``make synth BUILD=small SYNTH_TOP=kok_vlsu`` once its load-queue slots had
+moved to twelve ``fakeregfile_32x46`` macros. It has 99,411 cells and
+14,100 um2 of area with the macros, against 183,311 cells in the block run
+above, and meets setup with 269 ps to spare, from ``ctrl.squash`` to
+``mem_uop.ready``.
 
 The large build has not been measured yet. A run of
 ``make synth BUILD=large`` spends most of its time in ABC, about ten minutes

@@ -42,6 +42,12 @@ def parse_stat(text):
             "area": float(cells.group(2)) if cells else None,
             "submodules": {module: int(count) for count, module in submodules},
         }
+    # A flat netlist has one module and no hierarchy section.
+    if hierarchy is None and len(modules) == 1:
+        only = next(iter(modules.values()))
+        if only["cells"] is None:
+            raise ReportError("cell report has no cell total")
+        return modules, only["cells"], only["area"]
     if hierarchy is None:
         raise ReportError("cell report has no design hierarchy section")
     total = re.search(r"^\s+(\d+)\s+([\d.Ee+-]+)\s+cells$", hierarchy, re.M)
@@ -57,6 +63,9 @@ def unit_of(module):
 def cell_table(modules, total, total_area, top):
     if top not in modules:
         raise ReportError(f"cell report has no section for {top}")
+    # A unit synthesized alone is reported as one row.
+    if top != "kok_vpu":
+        return [(top, 1, total, total_area), ("total", "", total, total_area)]
     rows = []
     counted = 0
     for unit in UNITS:
@@ -134,7 +143,7 @@ def main():
         setup_warnings = [line for line in read(arguments.timing / "check_setup.rpt").splitlines()
                           if line.strip()]
         groups = {}
-        for group in UNITS + ["top"]:
+        for group in (UNITS if arguments.top == "kok_vpu" else []) + ["top"]:
             groups[group] = parse_unit_report(read(arguments.timing / f"unit_{group}.rpt"), group)
     except ReportError as error:
         print(f"timing_report: {error}", file=sys.stderr)
