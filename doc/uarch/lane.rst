@@ -87,3 +87,309 @@ other integer ops, the fixed-point ops, the multiply-accumulate pipe and the
 divider are not built. The lane checker asserts that a pipe never receives an
 op outside this table. The fixed-point pipe will add its rounding and
 saturation behind the same command, which already carries ``vxrm``.
+
+Datapath
+--------
+
+The arithmetic of a lane is four leaf units, each working on one 64-bit beat
+at the SEW of the micro-op. The ALU and the fixed-point unit share two
+building blocks, ``kok_lane_adder`` and ``kok_lane_shifter``. The adder is one
+64-bit adder with a spacer bit below every byte, so a carry either passes a
+byte boundary or stops there and is replaced by the next element's carry in.
+The shifter is one 64-bit logarithmic right shifter whose stages stop at
+element boundaries. Left shifts run through it on the bit-reversed beat.
+
+Operand a is vs1 or the scalar replicated to SEW, and operand b is vs2. Flag
+outputs come in two forms. ``mask_bits`` has one bit per element of the beat
+in element order (bit e for element e, zero above 64/SEW). ``saturated`` has
+one bit per byte, set on every byte of an element that saturated, so the pipe
+can AND it with its active bytes before it reports vxsat.
+
+.. list-table:: Units and latency
+   :header-rows: 1
+
+   * - Unit
+     - Stages
+     - Inputs in
+     - Result in
+   * - ``kok_lane_alu``
+     - combinational
+     - X
+     - X
+   * - ``kok_lane_fxp``
+     - two, the second in front of the W merge
+     - X
+     - W
+   * - ``kok_lane_mac``
+     - three
+     - M1, addend in M2
+     - M3
+   * - ``kok_lane_div``
+     - iterative
+     - start cycle
+     - done cycle, see below
+
+Widening, narrowing and extension
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units never move an element across a beat. The operand network spreads
+narrow sources and packs narrow results, and the units expect the following.
+
+- Widening ops (``OP_W*``, including the multiplies) run with ``sew`` set to
+  the source SEW. Each narrow source sits in the low half of a 2*SEW slot, and
+  the upper half is ignored. The ``.wv`` and ``.wx`` forms take b as a full
+  2*SEW element. The result holds 64/(2*SEW) elements of 2*SEW bits. The
+  accumulator of a widening multiply-add is a full 2*SEW element.
+- Narrowing ops (``OP_NSRL``, ``OP_NSRA``, ``OP_NCLIPU``, ``OP_NCLIP``) run
+  with ``sew`` set to the destination SEW. Operand b holds 64/(2*SEW) source
+  elements of 2*SEW bits, and each shift amount sits in the low half of its
+  2*SEW slot of a. The SEW-bit results are packed into bits 31:0 in element
+  order, bits 63:32 are zero, and ``saturated`` follows the packed bytes.
+- Extensions (``OP_ZEXT*``, ``OP_SEXT*``) run with ``sew`` set to the
+  destination SEW. Each source element sits in the low SEW/2, SEW/4 or SEW/8
+  bits of its SEW slot of b.
+
+A scalar replicated at the source SEW fills the low half of every 2*SEW slot,
+so the ``.vx`` forms need no extra step.
+
+ALU
+~~~
+
+.. list-table:: ``kok_lane_alu`` ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``op``, ``sew``
+     - ``op_e``, ``sew_e``
+     - operation and SEW (see the conventions above)
+   * - ``a``, ``b``
+     - 64
+     - operands
+   * - ``select``
+     - 8
+     - v0 bit of each byte's element, for ``vmerge`` and the carry of
+       ``vadc``, ``vsbc``, ``vmadc`` and ``vmsbc``
+   * - ``masked``
+     - 1
+     - vm = 0. Without it the carry ops take no carry or borrow in.
+   * - ``result``
+     - 64
+     - element results
+   * - ``mask_bits``
+     - 8
+     - compare result, carry out or borrow out of each element
+
+.. list-table:: ALU operations, per element
+   :header-rows: 1
+
+   * - op
+     - result
+   * - ``OP_ADD``, ``OP_SUB``, ``OP_RSUB``
+     - b + a, b − a, a − b
+   * - ``OP_ADC``, ``OP_SBC``
+     - b + a + v0, b − a − v0
+   * - ``OP_WADD*``, ``OP_WSUB*``
+     - b ± a at 2*SEW, sources zero-extended (``U``) or sign-extended
+   * - ``OP_AND``, ``OP_OR``, ``OP_XOR``
+     - bitwise
+   * - ``OP_SLL``, ``OP_SRL``, ``OP_SRA``
+     - b shifted by the low log2(SEW) bits of a
+   * - ``OP_NSRL``, ``OP_NSRA``
+     - 2*SEW element of b shifted by the low log2(2*SEW) bits of a, low SEW
+       bits kept
+   * - ``OP_MINU``, ``OP_MIN``, ``OP_MAXU``, ``OP_MAX``
+     - chosen by the carry or sign of b − a
+   * - ``OP_MS*``
+     - ``mask_bits`` set when b compares true against a
+   * - ``OP_MADC``, ``OP_MSBC``
+     - ``mask_bits`` is the carry out of b + a + v0, or the borrow out of
+       b − a − v0
+   * - ``OP_ZEXT*``, ``OP_SEXT*``
+     - b extended from its low part
+   * - ``OP_MAND`` to ``OP_MXNOR``
+     - bitwise on the whole beat, ``andn`` and ``orn`` invert a
+   * - ``OP_MERGE``
+     - a where ``select`` is set, else b
+   * - ``OP_MV``, ``OP_MV_S_X``
+     - a
+
+``vid`` is formed in the pipe from the element index, so ``OP_ID`` returns
+zero here.
+
+Fixed-point unit
+~~~~~~~~~~~~~~~~
+
+The fixed-point unit is the datapath of the second integer pipe, so it also
+executes the simple ops that either pipe can take: ``OP_ADD``, ``OP_SUB``,
+``OP_RSUB``, ``OP_AND``, ``OP_OR``, ``OP_XOR``, the three shifts, min and
+max, ``OP_MERGE`` and ``OP_MV``, with the same results as the ALU. The
+fixed-point ops are ``OP_SADDU``, ``OP_SADD``, ``OP_SSUBU``, ``OP_SSUB``,
+``OP_AADDU``, ``OP_AADD``, ``OP_ASUBU``, ``OP_ASUB``, ``OP_SSRL``,
+``OP_SSRA``, ``OP_NCLIPU`` and ``OP_NCLIP``, in every ``vxrm`` mode.
+
+A 64-bit add or a shift followed by a rounding increment does not fit one
+stage, so the unit is cut in two. The first half (in X) adds or shifts,
+forms the rounding bit of each element and decides saturation. The stage
+register is inside the unit and loads when ``valid`` is set. The second half
+(in W) adds the rounding bit, packs narrowing results and selects the
+saturation value, and its output feeds the old-destination merge directly.
+The pipe therefore keeps the I R X W depth of the ALU pipe, and the two pipes
+keep opposite beat phases.
+
+.. list-table:: ``kok_lane_fxp`` ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Stage
+     - Meaning
+   * - ``clk``
+     - 1
+     -
+     - clock
+   * - ``valid``
+     - 1
+     - X
+     - loads the stage register
+   * - ``op``, ``sew``, ``vxrm``
+     - ``op_e``, ``sew_e``, ``vxrm_e``
+     - X
+     - operation, SEW and rounding mode
+   * - ``a``, ``b``
+     - 64
+     - X
+     - operands
+   * - ``select``
+     - 8
+     - X
+     - v0 bit of each byte's element, for ``vmerge``
+   * - ``result``
+     - 64
+     - W
+     - element results
+   * - ``saturated``
+     - 8
+     - W
+     - bytes of saturated elements
+
+Multiply-accumulate unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The multiplier is sixteen signed 17x17 multipliers, one per pair of 16-bit
+chunks of a and b. Each chunk is extended with its sign bit when it is the
+top chunk of a signed element and with zero otherwise. At SEW 8 each
+multiplier takes one byte element. M1 forms the partial products. M2 places
+them in a 128-bit product space, where element e of width W owns bits 2We to
+2We+2W−1, and reduces them together with the addend and a rounding or
+negation constant in a carry-save tree whose carries stop at element
+boundaries. M3 makes the final carry-propagate add, selects the low, high or
+vsmul bits of each element and applies vsmul rounding and saturation.
+
+The addend enters one cycle after a and b, so the issue unit can read old vd
+a cycle later than the sources. For ``vmadd`` and ``vnmsub`` the pipe feeds
+old vd on b and vs2 on ``addend``. ``vnmsac`` and ``vnmsub`` subtract the
+product by inverting the partial products and adding their count.
+
+.. list-table:: ``kok_lane_mac`` ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Stage
+     - Meaning
+   * - ``clk``, ``rst``
+     - 1
+     -
+     - clock, synchronous reset of the stage valid bits
+   * - ``valid``
+     - 1
+     - M1
+     - beat present, enables the stage registers
+   * - ``op``, ``sew``, ``vxrm``
+     - ``op_e``, ``sew_e``, ``vxrm_e``
+     - M1
+     - operation, SEW and rounding mode
+   * - ``a``
+     - 64
+     - M1
+     - vs1 or scalar
+   * - ``b``
+     - 64
+     - M1
+     - vs2, or old vd for ``vmadd`` and ``vnmsub``
+   * - ``addend``
+     - 64
+     - M2
+     - old vd, or vs2 for ``vmadd`` and ``vnmsub``
+   * - ``result``
+     - 64
+     - M3
+     - element results, registered by the pipe into W
+   * - ``saturated``
+     - 8
+     - M3
+     - bytes of elements where ``vsmul`` saturated
+
+Divider
+~~~~~~~
+
+The divider takes one beat per start and works through its elements one at
+a time with a radix-2 restoring loop on magnitudes. An element takes SEW + 2
+cycles: one to form the magnitudes, SEW iterations, and one to restore the
+signs and apply the results of division by zero. The latency does not depend
+on the data, so every lane finishes in the same cycle.
+
+.. list-table:: ``kok_lane_div`` ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``clk``, ``rst``
+     - 1
+     - clock, synchronous reset
+   * - ``start``
+     - 1
+     - takes a beat, only while ``busy`` is clear
+   * - ``flush``
+     - 1
+     - drops the beat in progress, no ``done`` follows
+   * - ``op``, ``sew``
+     - ``op_e``, ``sew_e``
+     - ``OP_DIVU``, ``OP_DIV``, ``OP_REMU`` or ``OP_REM``, and SEW
+   * - ``a``
+     - 64
+     - divisor (vs1 or scalar)
+   * - ``b``
+     - 64
+     - dividend (vs2)
+   * - ``busy``
+     - 1
+     - set from the cycle after ``start`` until the cycle before ``done``
+   * - ``done``
+     - 1
+     - one cycle, ``result`` valid
+   * - ``result``
+     - 64
+     - quotients or remainders
+
+.. list-table:: Divider latency, ``start`` cycle to ``done`` cycle
+   :header-rows: 1
+
+   * - SEW
+     - 8
+     - 16
+     - 32
+     - 64
+   * - cycles
+     - 81
+     - 73
+     - 69
+     - 67
+
+A new ``start`` can be given in the ``done`` cycle. Division by zero gives a
+quotient of all ones and a remainder equal to the dividend. The signed
+overflow case (the most negative value divided by −1) gives the dividend as
+quotient and zero as remainder.

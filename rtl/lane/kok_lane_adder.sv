@@ -1,0 +1,46 @@
+// One 64-bit adder whose carry chain is cut at the element boundaries of SEW.
+module kok_lane_adder
+  import kok_pkg::*;
+(
+    input  sew_e                      sew,
+    input  logic [LANE_BEAT_BITS-1:0] x,
+    input  logic [LANE_BEAT_BITS-1:0] y,
+    input  logic [LANE_BEAT_BITS/8-1:0] carry_in,   // read at the lowest byte of each element
+    output logic [LANE_BEAT_BITS-1:0] sum,
+    output logic [LANE_BEAT_BITS/8-1:0] carry_out   // valid at the top byte of each element
+);
+
+  localparam int unsigned BYTES = LANE_BEAT_BITS / 8;
+  localparam int unsigned SLOT = 9;  // a spacer bit below every byte
+  localparam int unsigned WIDE = BYTES * SLOT + 1;
+
+  // A spacer of (1, 0) passes the carry from the byte below. A spacer of
+  // (c, c) stops it and starts the element with carry c, and its sum bit is
+  // the carry out of the element below.
+  logic [WIDE-1:0] wide_x;
+  logic [WIDE-1:0] wide_y;
+  logic [WIDE-1:0] wide_sum;
+  logic [BYTES-1:0] element_start;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BYTES; i++) begin
+      element_start[i] = (i & ((1 << sew) - 1)) == 0;
+      wide_x[SLOT*i] = element_start[i] ? carry_in[i] : 1'b1;
+      wide_y[SLOT*i] = element_start[i] ? carry_in[i] : 1'b0;
+      wide_x[SLOT*i+1+:8] = x[8*i+:8];
+      wide_y[SLOT*i+1+:8] = y[8*i+:8];
+    end
+    wide_x[WIDE-1] = 1'b0;
+    wide_y[WIDE-1] = 1'b0;
+  end
+
+  assign wide_sum = wide_x + wide_y;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BYTES; i++) begin
+      sum[8*i+:8]  = wide_sum[SLOT*i+1+:8];
+      carry_out[i] = wide_sum[SLOT*(i+1)];
+    end
+  end
+
+endmodule
