@@ -17,12 +17,157 @@ module kok_lane_div
     output logic [LANE_BEAT_BITS-1:0] result
 );
 
+  localparam int unsigned BITS = LANE_BEAT_BITS;
+  localparam int unsigned COUNT_W = $clog2(BITS);
+  localparam int unsigned ELEMENT_W = $clog2(BITS / 8);
+
+  typedef logic [BITS-1:0] beat_t;
+
+  typedef enum logic [1:0] {
+    DIV_IDLE,
+    DIV_SETUP,    // magnitudes of the next element
+    DIV_ITERATE,  // one quotient bit per cycle
+    DIV_FINISH    // signs restored, element stored
+  } div_state_e;
+
+  // Low size bits of x, sign-extended or zero-extended to the beat.
+  function automatic beat_t element_value(beat_t x, sew_e size, logic sign);
+    beat_t value;
+    for (int unsigned j = 0; j < BITS; j++) begin
+      value[j] = j < (8 << size) ? x[j] : sign && x[(8<<size)-1];
+    end
+    return value;
+  endfunction
+
+  // Shifts the beat down by one element of size, filling the top with
+  // fill's low element.
+  function automatic beat_t shift_element(beat_t x, beat_t fill, sew_e size);
+    unique case (size)
+      SEW_8: return {fill[7:0], x[BITS-1:8]};
+      SEW_16: return {fill[15:0], x[BITS-1:16]};
+      SEW_32: return {fill[31:0], x[BITS-1:32]};
+      default: return fill;
+    endcase
+  endfunction
+
+  // CONTROL
+  div_state_e state;
+  logic [COUNT_W-1:0] iteration;
+  logic [ELEMENT_W-1:0] element;
+  logic last_iteration;
+  logic last_element;
+  sew_e element_sew;
+  logic signed_op;
+  logic remainder_op;
+
+  assign last_iteration = iteration == COUNT_W'((8 << element_sew) - 1);
+  assign last_element = element == ELEMENT_W'((BITS >> (3 + element_sew)) - 1);
+
   always_ff @(posedge clk) begin
-    if (rst || flush) done <= 1'b0;
-    else done <= start;
-    if (start) result <= (op == OP_DIV && sew == SEW_8) ? a : b;
+    if (rst || flush) begin
+      state <= DIV_IDLE;
+      done  <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      unique case (state)
+        DIV_IDLE: if (start) state <= DIV_SETUP;
+        DIV_SETUP: state <= DIV_ITERATE;
+        DIV_ITERATE: if (last_iteration) state <= DIV_FINISH;
+        DIV_FINISH: begin
+          state <= last_element ? DIV_IDLE : DIV_SETUP;
+          done  <= last_element;
+        end
+        default: state <= DIV_IDLE;
+      endcase
+    end
   end
 
-  assign busy = 1'b0;
+  always_ff @(posedge clk) begin
+    if (state == DIV_IDLE && start) begin
+      element_sew <= sew;
+      signed_op <= op == OP_DIV || op == OP_REM;
+      remainder_op <= op == OP_REMU || op == OP_REM;
+      element <= '0;
+    end else if (state == DIV_FINISH) begin
+      element <= element + 1'b1;
+    end
+    iteration <= state == DIV_ITERATE ? iteration + 1'b1 : '0;
+  end
+
+  assign busy = state != DIV_IDLE;
+
+  // OPERANDS
+  // Both operand beats move down by one element as each element finishes,
+  // so the element in work is always the lowest.
+  beat_t dividends;
+  beat_t divisors;
+
+  always_ff @(posedge clk) begin
+    if (state == DIV_IDLE && start) begin
+      dividends <= b;
+      divisors  <= a;
+    end else if (state == DIV_FINISH) begin
+      dividends <= shift_element(dividends, '0, element_sew);
+      divisors  <= shift_element(divisors, '0, element_sew);
+    end
+  end
+
+  // ELEMENT SETUP
+  // The loop divides magnitudes. The dividend is aligned to the top of the
+  // shift register, whose low end collects the quotient bits.
+  beat_t dividend;
+  beat_t divisor;
+  logic dividend_negative;
+  logic divisor_negative;
+  beat_t quotient_shift;  // dividend bits out at the top, quotient bits in
+  beat_t divisor_magnitude;
+  beat_t partial;  // below the divisor
+  logic negate_quotient;
+  logic negate_remainder;
+  logic divide_by_zero;
+
+  assign dividend = element_value(dividends, element_sew, signed_op);
+  assign divisor = element_value(divisors, element_sew, signed_op);
+  assign dividend_negative = signed_op && dividend[BITS-1];
+  assign divisor_negative = signed_op && divisor[BITS-1];
+
+  // ITERATION
+  logic [BITS:0] shifted_partial;
+  logic [BITS+1:0] difference;
+  logic fits;
+
+  assign shifted_partial = {partial[BITS-1:0], quotient_shift[BITS-1]};
+  assign difference = {1'b0, shifted_partial} - {2'b00, divisor_magnitude};
+  assign fits = !difference[BITS+1];
+
+  always_ff @(posedge clk) begin
+    if (state == DIV_SETUP) begin
+      quotient_shift <= (dividend_negative ? -dividend : dividend) << (BITS - (8 << element_sew));
+      divisor_magnitude <= divisor_negative ? -divisor : divisor;
+      partial <= '0;
+      negate_quotient <= dividend_negative ^ divisor_negative;
+      negate_remainder <= dividend_negative;
+      divide_by_zero <= divisor == '0;
+    end else if (state == DIV_ITERATE) begin
+      quotient_shift <= {quotient_shift[BITS-2:0], fits};
+      partial <= fits ? difference[BITS-1:0] : shifted_partial[BITS-1:0];
+    end
+  end
+
+  // ELEMENT FINISH
+  // Division by zero returns all ones whatever the signs. The signed
+  // overflow case needs no exception, because the magnitude of the quotient
+  // is the most negative value itself.
+  beat_t quotient;
+  beat_t remainder;
+  beat_t element_result;
+
+  assign quotient = divide_by_zero ? '1 : negate_quotient ? -quotient_shift : quotient_shift;
+  assign remainder = negate_remainder ? -partial : partial;
+  assign element_result = remainder_op ? remainder : quotient;
+
+  always_ff @(posedge clk) begin
+    if (state == DIV_FINISH) result <= shift_element(result, element_result, element_sew);
+  end
 
 endmodule
