@@ -393,3 +393,31 @@ A new ``start`` can be given in the ``done`` cycle. Division by zero gives a
 quotient of all ones and a remainder equal to the dividend. The signed
 overflow case (the most negative value divided by −1) gives the dividend as
 quotient and zero as remainder.
+
+Datapath verification
+~~~~~~~~~~~~~~~~~~~~~
+
+``unit-lanedp`` (``make test TESTS=unit-lanedp``) drives the four units
+alone and compares every beat with ``lane_ref_pkg``, a set of element
+functions written from the RVV 1.0 definitions and a beat function that
+applies the operand conventions above. The execution cluster testbench can
+import the same package.
+
+- Every op is run at every SEW where it is legal, and the rounding ops in all
+  four ``vxrm`` modes.
+- Directed beats pair eight corner values in every combination: zero, one,
+  two, all ones, the most negative value, the most positive value, the most
+  negative value plus one, and a random value. Division by zero, the signed
+  overflow of ``vdiv`` and ``vsmul``, and saturation at both ends fall among
+  these pairs. Random beats follow, each field drawn apart.
+- Unused upper halves of widening and narrowing slots carry random bits, so a
+  unit that reads them fails.
+- The fixed-point and multiply units take a beat on about seven cycles in
+  eight, so back-to-back beats and stage enables are both exercised.
+- The divider must raise ``done`` exactly at the latency above, with ``busy``
+  set in between. Some beats start in the ``done`` cycle of the one before,
+  and some are flushed halfway and restarted.
+
+Mask results are compared on ``mask_bits`` alone, and every other op on
+``result`` and ``saturated``. ``kok_lane_div_check`` asserts the divider
+handshake and its latency per SEW.

@@ -34,7 +34,37 @@ module kok_lane_adder
     wide_y[WIDE-1] = 1'b0;
   end
 
-  assign wide_sum = wide_x + wide_y;
+  // CARRY PREFIX
+  // The carry network is written out as Kogge-Stone, so its depth stays at
+  // log2(WIDE) levels whatever synthesis does with a 73-bit add.
+  localparam int unsigned LEVELS = $clog2(WIDE);
+
+  logic [WIDE-1:0] generate_bit;
+  logic [WIDE-1:0] propagate_bit;
+  logic [WIDE-1:0] group_generate[LEVELS+1];
+  logic [WIDE-1:0] group_propagate[LEVELS+1];
+
+  assign generate_bit = wide_x & wide_y;
+  assign propagate_bit = wide_x ^ wide_y;
+  assign group_generate[0] = generate_bit;
+  assign group_propagate[0] = propagate_bit;
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_prefix
+    localparam int unsigned SPAN = 1 << k;
+
+    for (genvar i = 0; i < WIDE; i++) begin : g_bit
+      if (i >= SPAN) begin : g_combine
+        assign group_generate[k+1][i] = group_generate[k][i] |
+            (group_propagate[k][i] & group_generate[k][i-SPAN]);
+        assign group_propagate[k+1][i] = group_propagate[k][i] & group_propagate[k][i-SPAN];
+      end else begin : g_keep
+        assign group_generate[k+1][i] = group_generate[k][i];
+        assign group_propagate[k+1][i] = group_propagate[k][i];
+      end
+    end
+  end
+
+  assign wide_sum = propagate_bit ^ {group_generate[LEVELS][WIDE-2:0], 1'b0};
 
   always_comb begin
     for (int unsigned i = 0; i < BYTES; i++) begin
