@@ -2,12 +2,12 @@
 module kok_lane_adder
   import kok_pkg::*;
 (
-    input  sew_e                      sew,
-    input  logic [LANE_BEAT_BITS-1:0] x,
-    input  logic [LANE_BEAT_BITS-1:0] y,
-    input  logic [LANE_BEAT_BITS/8-1:0] carry_in,   // read at the lowest byte of each element
-    output logic [LANE_BEAT_BITS-1:0] sum,
-    output logic [LANE_BEAT_BITS/8-1:0] carry_out   // valid at the top byte of each element
+    input  sew_e                        sew,
+    input  logic [  LANE_BEAT_BITS-1:0] x,
+    input  logic [  LANE_BEAT_BITS-1:0] y,
+    input  logic [LANE_BEAT_BITS/8-1:0] carry_in,  // read at the lowest byte of each element
+    output logic [  LANE_BEAT_BITS-1:0] sum,
+    output logic [LANE_BEAT_BITS/8-1:0] carry_out  // valid at the top byte of each element
 );
 
   localparam int unsigned BYTES = LANE_BEAT_BITS / 8;
@@ -17,9 +17,9 @@ module kok_lane_adder
   // A spacer of (1, 0) passes the carry from the byte below. A spacer of
   // (c, c) stops it and starts the element with carry c, and its sum bit is
   // the carry out of the element below.
-  logic [WIDE-1:0] wide_x;
-  logic [WIDE-1:0] wide_y;
-  logic [WIDE-1:0] wide_sum;
+  logic [ WIDE-1:0] wide_x;
+  logic [ WIDE-1:0] wide_y;
+  logic [ WIDE-1:0] wide_sum;
   logic [BYTES-1:0] element_start;
 
   always_comb begin
@@ -41,7 +41,7 @@ module kok_lane_adder
 
   logic [WIDE-1:0] generate_bit;
   logic [WIDE-1:0] propagate_bit;
-  logic [WIDE-1:0] group_generate[LEVELS+1];
+  logic [WIDE-1:0] group_generate [LEVELS+1];
   logic [WIDE-1:0] group_propagate[LEVELS+1];
 
   assign generate_bit = wide_x & wide_y;
@@ -58,7 +58,7 @@ module kok_lane_adder
             (group_propagate[k][i] & group_generate[k][i-SPAN]);
         assign group_propagate[k+1][i] = group_propagate[k][i] & group_propagate[k][i-SPAN];
       end else begin : g_keep
-        assign group_generate[k+1][i] = group_generate[k][i];
+        assign group_generate[k+1][i]  = group_generate[k][i];
         assign group_propagate[k+1][i] = group_propagate[k][i];
       end
     end

@@ -2,14 +2,14 @@
 module kok_lane_alu
   import kok_pkg::*;
 (
-    input  op_e                       op,
-    input  sew_e                      sew,
-    input  logic [LANE_BEAT_BITS-1:0] a,          // vs1 or scalar
-    input  logic [LANE_BEAT_BITS-1:0] b,          // vs2
-    input  logic [LANE_BEAT_BITS/8-1:0] select,     // v0 bit of each byte's element
-    input  logic                      masked,     // vm = 0, select is the carry or borrow in
-    output logic [LANE_BEAT_BITS-1:0] result,
-    output logic [LANE_BEAT_BITS/8-1:0] mask_bits   // one per element, in element order
+    input  op_e                         op,
+    input  sew_e                        sew,
+    input  logic [  LANE_BEAT_BITS-1:0] a,         // vs1 or scalar
+    input  logic [  LANE_BEAT_BITS-1:0] b,         // vs2
+    input  logic [LANE_BEAT_BITS/8-1:0] select,    // v0 bit of each byte's element
+    input  logic                        masked,    // vm = 0, select is the carry or borrow in
+    output logic [  LANE_BEAT_BITS-1:0] result,
+    output logic [LANE_BEAT_BITS/8-1:0] mask_bits  // one per element, in element order
 );
 
   localparam int unsigned ALU_BYTES = LANE_BEAT_BITS / 8;
@@ -42,8 +42,7 @@ module kok_lane_alu
 
   // Element e of each 2*SEW slot keeps its low SEW bits and moves to slot e
   // of SEW bits, so the results fill the low half of the beat.
-  function automatic logic [LANE_BEAT_BITS-1:0] pack_low(logic [LANE_BEAT_BITS-1:0] x,
-                                                         sew_e width);
+  function automatic logic [LANE_BEAT_BITS-1:0] pack_low(logic [LANE_BEAT_BITS-1:0] x, sew_e width);
     logic [LANE_BEAT_BITS-1:0] packed_value;
     packed_value = '0;
     for (int unsigned i = 0; i < ALU_BYTES / 2; i++) begin

@@ -43,9 +43,9 @@ module kok_lane_div
   // fill's low element.
   function automatic beat_t shift_element(beat_t x, beat_t fill, sew_e size);
     unique case (size)
-      SEW_8: return {fill[7:0], x[BITS-1:8]};
-      SEW_16: return {fill[15:0], x[BITS-1:16]};
-      SEW_32: return {fill[31:0], x[BITS-1:32]};
+      SEW_8:   return {fill[7:0], x[BITS-1:8]};
+      SEW_16:  return {fill[15:0], x[BITS-1:16]};
+      SEW_32:  return {fill[31:0], x[BITS-1:32]};
       default: return fill;
     endcase
   endfunction
@@ -61,7 +61,7 @@ module kok_lane_div
   logic remainder_op;
 
   assign last_iteration = iteration == COUNT_W'((8 << element_sew) - 1);
-  assign last_element = element == ELEMENT_W'((BITS >> (3 + element_sew)) - 1);
+  assign last_element   = element == ELEMENT_W'((BITS >> (3 + element_sew)) - 1);
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
@@ -117,14 +117,14 @@ module kok_lane_div
   // shift register, whose low end collects the quotient bits.
   beat_t dividend;
   beat_t divisor;
-  logic dividend_negative;
-  logic divisor_negative;
+  logic  dividend_negative;
+  logic  divisor_negative;
   beat_t quotient_shift;  // dividend bits out at the top, quotient bits in
   beat_t divisor_magnitude;
   beat_t partial;  // below the divisor
-  logic negate_quotient;
-  logic negate_remainder;
-  logic divide_by_zero;
+  logic  negate_quotient;
+  logic  negate_remainder;
+  logic  divide_by_zero;
 
   assign dividend = element_value(dividends, element_sew, signed_op);
   assign divisor = element_value(divisors, element_sew, signed_op);

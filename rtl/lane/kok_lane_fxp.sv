@@ -5,13 +5,13 @@ module kok_lane_fxp
     input logic clk,
 
     // X stage
-    input logic                        valid,   // loads the stage register
-    input op_e                         op,
-    input sew_e                        sew,
-    input vxrm_e                       vxrm,
-    input logic [  LANE_BEAT_BITS-1:0] a,       // vs1 or scalar
-    input logic [  LANE_BEAT_BITS-1:0] b,       // vs2
-    input logic [LANE_BEAT_BITS/8-1:0] select,  // v0 bit of each byte's element
+    input logic                         valid,  // loads the stage register
+    input op_e                          op,
+    input sew_e                         sew,
+    input vxrm_e                        vxrm,
+    input logic  [  LANE_BEAT_BITS-1:0] a,      // vs1 or scalar
+    input logic  [  LANE_BEAT_BITS-1:0] b,      // vs2
+    input logic  [LANE_BEAT_BITS/8-1:0] select, // v0 bit of each byte's element
 
     // W stage
     output logic [  LANE_BEAT_BITS-1:0] result,
@@ -134,14 +134,14 @@ module kok_lane_fxp
   // The averaging ops add the operands halved, with the carry out of their
   // low bits as carry in. The rounding bit, formed from the same low bits,
   // is added in W.
-  beat_t half_a;
-  beat_t half_b;
+  beat_t  half_a;
+  beat_t  half_b;
   bytes_t low_carry;
   bytes_t average_round;
-  beat_t adder_x;
-  beat_t adder_y;
+  beat_t  adder_x;
+  beat_t  adder_y;
   bytes_t adder_carry_in;
-  beat_t sum;
+  beat_t  sum;
   bytes_t carry_out;
 
   always_comb begin
@@ -159,7 +159,7 @@ module kok_lane_fxp
         VXRM_RNU: average_round[i] = b0 ^ a0;
         VXRM_RNE: average_round[i] = (b0 ^ a0) && v1;
         VXRM_RDN: average_round[i] = 1'b0;
-        default: average_round[i] = (b0 ^ a0) && !v1;
+        default:  average_round[i] = (b0 ^ a0) && !v1;
       endcase
     end
   end
@@ -215,7 +215,7 @@ module kok_lane_fxp
     for (int unsigned i = 0; i < BYTES; i++) begin
       logic [DISTANCE_W:0] distance;
       distance = {1'b0, a[8*base_byte(BYTE_W'(i), work_sew)+:DISTANCE_W] & position_mask};
-      round_byte[i]  = 1'b0;
+      round_byte[i] = 1'b0;
       sticky_byte[i] = 1'b0;
       for (int unsigned k = 0; k < 8; k++) begin
         logic [DISTANCE_W:0] above;  // bit position within the element, plus one
@@ -233,7 +233,7 @@ module kok_lane_fxp
         VXRM_RNU: shift_round[i] = round_any[i];
         VXRM_RNE: shift_round[i] = round_any[i] && (sticky_any[i] || lsb);
         VXRM_RDN: shift_round[i] = 1'b0;
-        default: shift_round[i] = !lsb && (round_any[i] || sticky_any[i]);
+        default:  shift_round[i] = !lsb && (round_any[i] || sticky_any[i]);
       endcase
     end
   end
@@ -295,7 +295,7 @@ module kok_lane_fxp
     for (int unsigned i = 0; i < BYTES; i++) begin
       negative_work[i] = b[8*top_byte(BYTE_W'(i), work_sew)+7];
     end
-    clip_fits = clip_high_zero[w] | clip_high_ones[w];
+    clip_fits   = clip_high_zero[w] | clip_high_ones[w];
     clip_at_top = clip_high_zero[w] & clip_low_ones[w];
     if (saturate_add) saturate_work = spread_top(overflow, sew);
     else if (narrowing) saturate_work = ~clip_fits | (clip_at_top & shift_round);
@@ -317,7 +317,7 @@ module kok_lane_fxp
   bytes_t below;  // b < a, unsigned, at the top byte of each element
   bytes_t less;  // b < a, signed
   bytes_t pick_b;
-  beat_t value_x;
+  beat_t  value_x;
   bytes_t increment_x;
 
   always_comb begin
@@ -326,12 +326,12 @@ module kok_lane_fxp
       less[i]  = (b[8*i+7] != a[8*i+7]) ? b[8*i+7] : sum[8*i+7];
     end
     unique case (op)
-      OP_MINU: pick_b = spread_top(below, sew);
-      OP_MIN: pick_b = spread_top(less, sew);
-      OP_MAXU: pick_b = ~spread_top(below, sew);
-      OP_MAX: pick_b = ~spread_top(less, sew);
+      OP_MINU:  pick_b = spread_top(below, sew);
+      OP_MIN:   pick_b = spread_top(less, sew);
+      OP_MAXU:  pick_b = ~spread_top(below, sew);
+      OP_MAX:   pick_b = ~spread_top(less, sew);
       OP_MERGE: pick_b = ~select;
-      default: pick_b = '0;
+      default:  pick_b = '0;
     endcase
   end
 
@@ -355,13 +355,13 @@ module kok_lane_fxp
   end
 
   // STAGE REGISTER
-  beat_t w_value;
+  beat_t  w_value;
   bytes_t w_increment;
-  sew_e w_sew;
-  sew_e w_work_sew;
-  logic w_narrowing;
+  sew_e   w_sew;
+  sew_e   w_work_sew;
+  logic   w_narrowing;
   bytes_t w_saturate;
-  beat_t w_saturation_value;
+  beat_t  w_saturation_value;
 
   always_ff @(posedge clk) begin
     if (valid) begin
@@ -376,8 +376,8 @@ module kok_lane_fxp
   end
 
   // W STAGE
-  beat_t incremented;
-  beat_t rounded;
+  beat_t  incremented;
+  beat_t  rounded;
   bytes_t unused_carry;
 
   kok_lane_adder u_increment (

@@ -6,12 +6,12 @@ module kok_lane_mac
     input logic rst,
 
     // M1
-    input logic                      valid,
-    input op_e                       op,
-    input sew_e                      sew,
-    input vxrm_e                     vxrm,
-    input logic [LANE_BEAT_BITS-1:0] a,       // vs1 or scalar
-    input logic [LANE_BEAT_BITS-1:0] b,       // vs2, or old vd for vmadd and vnmsub
+    input logic                       valid,
+    input op_e                        op,
+    input sew_e                       sew,
+    input vxrm_e                      vxrm,
+    input logic  [LANE_BEAT_BITS-1:0] a,      // vs1 or scalar
+    input logic  [LANE_BEAT_BITS-1:0] b,      // vs2, or old vd for vmadd and vnmsub
 
     // M2
     input logic [LANE_BEAT_BITS-1:0] addend,  // old vd, or vs2 for vmadd and vnmsub
@@ -100,13 +100,13 @@ module kok_lane_mac
   // M1 DECODE
   // The work width is 2*SEW for widening ops, whose narrow sources are
   // extended in place, so they multiply like vmul at the wider SEW.
-  logic a_signed;
-  logic b_signed;
-  logic widening;
-  logic accumulate;
-  logic negate;
+  logic  a_signed;
+  logic  b_signed;
+  logic  widening;
+  logic  accumulate;
+  logic  negate;
   take_e take;
-  sew_e work_sew;
+  sew_e  work_sew;
 
   always_comb begin
     a_signed = 1'b0;
@@ -268,8 +268,8 @@ module kok_lane_mac
   // increment below bit SEW-1 for vsmul.
   always_comb begin
     int unsigned element_bits;
-    element_bits = 8 << m2_work_sew;
-    term[UNITS] = '0;
+    element_bits  = 8 << m2_work_sew;
+    term[UNITS]   = '0;
     term[UNITS+1] = '0;
     for (int unsigned e = 0; e < BYTES; e++) begin
       if (e < BITS / element_bits) begin
@@ -302,8 +302,9 @@ module kok_lane_mac
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       assign tree[l+1][2*g] = csa_sum(tree[l][3*g], tree[l][3*g+1], tree[l][3*g+2]);
-      assign tree[l+1][2*g+1] = csa_carry(tree[l][3*g], tree[l][3*g+1], tree[l][3*g+2],
-                                          field_start);
+      assign tree[l+1][2*g+1] = csa_carry(
+          tree[l][3*g], tree[l][3*g+1], tree[l][3*g+2], field_start
+      );
     end
     for (genvar r = 0; r < IN % 3; r++) begin : g_pass
       assign tree[l+1][2*GROUPS+r] = tree[l][3*GROUPS+r];
@@ -316,9 +317,9 @@ module kok_lane_mac
   // M2 TO M3
   space_t m3_sum;
   space_t m3_carry;
-  sew_e m3_work_sew;
-  vxrm_e m3_vxrm;
-  take_e m3_take;
+  sew_e   m3_work_sew;
+  vxrm_e  m3_vxrm;
+  take_e  m3_take;
   bytes_t m3_saturate;
 
   always_ff @(posedge clk) begin
@@ -336,7 +337,7 @@ module kok_lane_mac
   // A field is at most 64 bits wide when its upper half is read, so the two
   // halves of the product space are added apart.
   space_t total;
-  sew_e field_sew;
+  sew_e   field_sew;
   bytes_t no_carry;
   bytes_t unused_low_carry;
   bytes_t unused_high_carry;
@@ -385,7 +386,7 @@ module kok_lane_mac
         unique case (m3_take)
           TAKE_HIGH: taken[w][WIDTH*e+:WIDTH] = field[WIDTH+:WIDTH];
           TAKE_SMUL: taken[w][WIDTH*e+:WIDTH] = smul;
-          default: taken[w][WIDTH*e+:WIDTH] = field[WIDTH-1:0];
+          default:   taken[w][WIDTH*e+:WIDTH] = field[WIDTH-1:0];
         endcase
       end
     end

@@ -54,7 +54,7 @@ module kok_lane_shifter
         logic              fill;
         position = STAGES'(j) & position_mask;
         in_element = (STAGES + 1)'(position) + (STAGES + 1)'(1 << k) <= (STAGES + 1)'(position_mask);
-        fill = arithmetic && !left && current[STAGES'(j) | position_mask];
+        fill = arithmetic && !left && current[STAGES'(j)|position_mask];
         if (!distance[j/8][k]) next[j] = current[j];
         else if (in_element && j + (1 << k) < BITS) next[j] = current[(j+(1<<k))%BITS];
         else next[j] = fill;

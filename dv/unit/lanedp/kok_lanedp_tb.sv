@@ -201,8 +201,8 @@ module kok_lanedp_tb;
       if (directed) begin
         job.a = place(job.a, slot, e, corner(pair % CORNERS, a_width), a_width);
         job.b = place(job.b, slot, e, corner((pair / CORNERS) % CORNERS, b_width), b_width);
-        job.addend = place(job.addend, slot, e, corner(pair / PAIRS + e, addend_width),
-                           addend_width);
+        job.addend =
+            place(job.addend, slot, e, corner(pair / PAIRS + e, addend_width), addend_width);
       end else begin
         job.a = place(job.a, slot, e, random_field(a_width), a_width);
         job.b = place(job.b, slot, e, random_field(b_width), b_width);
@@ -254,23 +254,92 @@ module kok_lanedp_tb;
   endfunction
 
   op_e shared_ops[$] = '{
-      OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
-      OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV
+      OP_ADD,
+      OP_SUB,
+      OP_RSUB,
+      OP_AND,
+      OP_OR,
+      OP_XOR,
+      OP_SLL,
+      OP_SRL,
+      OP_SRA,
+      OP_MINU,
+      OP_MIN,
+      OP_MAXU,
+      OP_MAX,
+      OP_MERGE,
+      OP_MV
   };
   op_e alu_ops[$] = '{
-      OP_ADC, OP_SBC, OP_MADC, OP_MSBC,
-      OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU, OP_MSGT,
-      OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR, OP_MV_S_X,
-      OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W,
-      OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8, OP_NSRL, OP_NSRA
+      OP_ADC,
+      OP_SBC,
+      OP_MADC,
+      OP_MSBC,
+      OP_MSEQ,
+      OP_MSNE,
+      OP_MSLTU,
+      OP_MSLT,
+      OP_MSLEU,
+      OP_MSLE,
+      OP_MSGTU,
+      OP_MSGT,
+      OP_MAND,
+      OP_MNAND,
+      OP_MANDN,
+      OP_MXOR,
+      OP_MOR,
+      OP_MNOR,
+      OP_MORN,
+      OP_MXNOR,
+      OP_MV_S_X,
+      OP_WADDU,
+      OP_WADD,
+      OP_WSUBU,
+      OP_WSUB,
+      OP_WADDU_W,
+      OP_WADD_W,
+      OP_WSUBU_W,
+      OP_WSUB_W,
+      OP_ZEXT2,
+      OP_ZEXT4,
+      OP_ZEXT8,
+      OP_SEXT2,
+      OP_SEXT4,
+      OP_SEXT8,
+      OP_NSRL,
+      OP_NSRA
   };
   op_e fxp_ops[$] = '{
-      OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB,
-      OP_SSRL, OP_SSRA, OP_NCLIPU, OP_NCLIP
+      OP_SADDU,
+      OP_SADD,
+      OP_SSUBU,
+      OP_SSUB,
+      OP_AADDU,
+      OP_AADD,
+      OP_ASUBU,
+      OP_ASUB,
+      OP_SSRL,
+      OP_SSRA,
+      OP_NCLIPU,
+      OP_NCLIP
   };
   op_e mac_ops[$] = '{
-      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB,
-      OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS, OP_SMUL
+      OP_MUL,
+      OP_MULH,
+      OP_MULHU,
+      OP_MULHSU,
+      OP_MACC,
+      OP_NMSAC,
+      OP_MADD,
+      OP_NMSUB,
+      OP_WMUL,
+      OP_WMULU,
+      OP_WMULSU,
+      OP_WMACCU,
+      OP_WMACC,
+      OP_WMACCSU,
+      OP_WMACCUS,
+      OP_SMUL
   };
   op_e div_ops[$] = '{OP_DIVU, OP_DIV, OP_REMU, OP_REM};
 
@@ -422,8 +491,17 @@ module kok_lanedp_tb;
       end
       if (cycles != divide_latency(jobs[n].sew) || div_busy) begin
         failed++;
-        if (failed <= REPORT_LIMIT) $display("FAIL div %s sew %0d done after %0d cycles, busy %b, expected %0d", jobs[n].op.name(),
-                 8 << jobs[n].sew, cycles, div_busy, divide_latency(jobs[n].sew));
+        if (failed <= REPORT_LIMIT)
+          $display(
+              "FAIL div %s sew %0d done after %0d cycles, busy %b, expected %0d",
+              jobs[n].op.name(),
+              8 << jobs[n].sew,
+              cycles,
+              div_busy,
+              divide_latency(
+                  jobs[n].sew
+              )
+          );
       end else begin
         check("div", jobs[n], div_result, '0, '0);
       end

@@ -194,11 +194,11 @@ package lane_ref_pkg;
         flag = clipped.flag;
       end
       OP_AADDU: value = roundoff(x + y, 1, vxrm);
-      OP_AADD: value = roundoff(sx + sy, 1, vxrm);
+      OP_AADD:  value = roundoff(sx + sy, 1, vxrm);
       OP_ASUBU: value = roundoff(x - y, 1, vxrm);
-      OP_ASUB: value = roundoff(sx - sy, 1, vxrm);
-      OP_SSRL: value = roundoff(x, int'(shift), vxrm);
-      OP_SSRA: value = roundoff(sx, int'(shift), vxrm);
+      OP_ASUB:  value = roundoff(sx - sy, 1, vxrm);
+      OP_SSRL:  value = roundoff(x, int'(shift), vxrm);
+      OP_SSRA:  value = roundoff(sx, int'(shift), vxrm);
       OP_NCLIPU: begin
         clipped = clip_unsigned(
             roundoff(low_bits(wide_t'(vs2), w2), int'(y & (wide_t'(w2) - 1)), vxrm), w);
@@ -302,14 +302,14 @@ package lane_ref_pkg;
 
     if (is_mask_logical(op)) begin
       unique case (op)
-        OP_MAND: beat.result = b & a;
+        OP_MAND:  beat.result = b & a;
         OP_MNAND: beat.result = ~(b & a);
         OP_MANDN: beat.result = b & ~a;
-        OP_MXOR: beat.result = b ^ a;
-        OP_MOR: beat.result = b | a;
-        OP_MNOR: beat.result = ~(b | a);
-        OP_MORN: beat.result = b | ~a;
-        default: beat.result = ~(b ^ a);
+        OP_MXOR:  beat.result = b ^ a;
+        OP_MOR:   beat.result = b | a;
+        OP_MNOR:  beat.result = ~(b | a);
+        OP_MORN:  beat.result = b | ~a;
+        default:  beat.result = ~(b ^ a);
       endcase
       return beat;
     end
@@ -322,8 +322,8 @@ package lane_ref_pkg;
       element_t element;
       vs2 = 64'(low_bits(wide_t'(b) >> (slot * e), slot));
       vs1 = 64'(low_bits(wide_t'(a) >> (slot * e), slot));
-      vd = 64'(low_bits(wide_t'(addend) >> (slot * e), slot));
-      v0 = select[slot*e/8];
+      vd  = 64'(low_bits(wide_t'(addend) >> (slot * e), slot));
+      v0  = select[slot*e/8];
       if (multiplies_vd(op)) begin
         vd  = vs2;
         vs2 = 64'(low_bits(wide_t'(addend) >> (slot * e), slot));
