@@ -131,26 +131,75 @@ module kok_lane_div
   assign dividend_negative = signed_op && dividend[BITS-1];
   assign divisor_negative = signed_op && divisor[BITS-1];
 
+  // SHARED ADDER
+  // One adder negates the dividend in setup, subtracts the divisor in each
+  // iteration and negates the result in finish. A second one negates the
+  // divisor in setup.
+  beat_t chosen;
+  logic negate_chosen;
+  beat_t main_x;
+  beat_t main_y;
+  beat_t main_sum;
+  beat_t divisor_negated;
+  logic [BITS/8-1:0] main_carry;
+  logic [BITS/8-1:0] unused_carry;
+
+  assign chosen = remainder_op ? partial : quotient_shift;
+  assign negate_chosen = remainder_op ? negate_remainder : negate_quotient;
+
+  always_comb begin
+    unique case (state)
+      DIV_SETUP: begin
+        main_x = ~dividend;
+        main_y = '0;
+      end
+      DIV_ITERATE: begin
+        main_x = {partial[BITS-2:0], quotient_shift[BITS-1]};
+        main_y = ~divisor_magnitude;
+      end
+      default: begin
+        main_x = ~chosen;
+        main_y = '0;
+      end
+    endcase
+  end
+
+  kok_lane_adder u_main_add (
+      .sew      (SEW_64),
+      .x        (main_x),
+      .y        (main_y),
+      .carry_in ('1),
+      .sum      (main_sum),
+      .carry_out(main_carry)
+  );
+
+  kok_lane_adder u_divisor_negate (
+      .sew      (SEW_64),
+      .x        (~divisor),
+      .y        ('0),
+      .carry_in ('1),
+      .sum      (divisor_negated),
+      .carry_out(unused_carry)
+  );
+
   // ITERATION
-  logic [BITS:0] shifted_partial;
-  logic [BITS+1:0] difference;
+  // The shifted partial remainder has 65 bits. Its top bit alone means the
+  // divisor fits.
   logic fits;
 
-  assign shifted_partial = {partial[BITS-1:0], quotient_shift[BITS-1]};
-  assign difference = {1'b0, shifted_partial} - {2'b00, divisor_magnitude};
-  assign fits = !difference[BITS+1];
+  assign fits = partial[BITS-1] || main_carry[BITS/8-1];
 
   always_ff @(posedge clk) begin
     if (state == DIV_SETUP) begin
-      quotient_shift <= (dividend_negative ? -dividend : dividend) << (BITS - (8 << element_sew));
-      divisor_magnitude <= divisor_negative ? -divisor : divisor;
+      quotient_shift <= (dividend_negative ? main_sum : dividend) << (BITS - (8 << element_sew));
+      divisor_magnitude <= divisor_negative ? divisor_negated : divisor;
       partial <= '0;
       negate_quotient <= dividend_negative ^ divisor_negative;
       negate_remainder <= dividend_negative;
       divide_by_zero <= divisor == '0;
     end else if (state == DIV_ITERATE) begin
       quotient_shift <= {quotient_shift[BITS-2:0], fits};
-      partial <= fits ? difference[BITS-1:0] : shifted_partial[BITS-1:0];
+      partial <= fits ? main_sum : {partial[BITS-2:0], quotient_shift[BITS-1]};
     end
   end
 
@@ -158,13 +207,13 @@ module kok_lane_div
   // Division by zero returns all ones whatever the signs. The signed
   // overflow case needs no exception, because the magnitude of the quotient
   // is the most negative value itself.
-  beat_t quotient;
-  beat_t remainder;
   beat_t element_result;
 
-  assign quotient = divide_by_zero ? '1 : negate_quotient ? -quotient_shift : quotient_shift;
-  assign remainder = negate_remainder ? -partial : partial;
-  assign element_result = remainder_op ? remainder : quotient;
+  always_comb begin
+    if (!remainder_op && divide_by_zero) element_result = '1;
+    else if (negate_chosen) element_result = main_sum;
+    else element_result = chosen;
+  end
 
   always_ff @(posedge clk) begin
     if (state == DIV_FINISH) result <= shift_element(result, element_result, element_sew);
