@@ -338,8 +338,10 @@ Divider
 The divider takes one beat per start and works through its elements one at
 a time with a radix-2 restoring loop on magnitudes. An element takes SEW + 2
 cycles: one to form the magnitudes, SEW iterations, and one to restore the
-signs and apply the results of division by zero. The latency does not depend
-on the data, so every lane finishes in the same cycle.
+signs and apply the results of division by zero. One 64-bit adder does the
+work of all three steps, and a second one forms the divisor magnitude during
+setup. The latency does not depend on the data, so every lane finishes in
+the same cycle.
 
 .. list-table:: ``kok_lane_div`` ports
    :header-rows: 1
