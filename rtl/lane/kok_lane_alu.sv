@@ -163,6 +163,7 @@ module kok_lane_alu
   logic [ALU_BYTES-1:0] below;  // b < a, unsigned
   logic [ALU_BYTES-1:0] less;  // b < a, signed
   logic [ALU_BYTES-1:0] flag;
+  logic [ALU_BYTES-1:0] b_first;  // b below a for min and max, on every byte
 
   always_comb begin
     for (int unsigned i = 0; i < ALU_BYTES; i++) begin
@@ -176,19 +177,26 @@ module kok_lane_alu
       below[i] = !carry_out[i];
       less[i]  = (b[8*i+7] != a[8*i+7]) ? b[8*i+7] : sum[8*i+7];
       unique case (op)
-        OP_MSEQ: flag[i] = equal[i];
-        OP_MSNE: flag[i] = !equal[i];
+        OP_MSEQ:  flag[i] = equal[i];
+        OP_MSNE:  flag[i] = !equal[i];
         OP_MSLTU: flag[i] = below[i];
-        OP_MSLT: flag[i] = less[i];
+        OP_MSLT:  flag[i] = less[i];
         OP_MSLEU: flag[i] = below[i] || equal[i];
-        OP_MSLE: flag[i] = less[i] || equal[i];
+        OP_MSLE:  flag[i] = less[i] || equal[i];
         OP_MSGTU: flag[i] = !below[i] && !equal[i];
-        OP_MSGT: flag[i] = !less[i] && !equal[i];
-        OP_MADC: flag[i] = carry_out[i];
-        OP_MSBC: flag[i] = !carry_out[i];
-        OP_MIN, OP_MAX: flag[i] = less[i];
-        default: flag[i] = below[i];
+        OP_MSGT:  flag[i] = !less[i] && !equal[i];
+        OP_MADC:  flag[i] = carry_out[i];
+        OP_MSBC:  flag[i] = !carry_out[i];
+        default:  flag[i] = below[i];
       endcase
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < ALU_BYTES; i++) begin
+      logic [BYTE_W-1:0] top;
+      top = top_byte(BYTE_W'(i), sew);
+      b_first[i] = op == OP_MIN || op == OP_MAX ? less[top] : below[top];
     end
   end
 
@@ -223,12 +231,12 @@ module kok_lane_alu
       OP_SEXT8: result = extend(b, sew, 3, 1'b1);
       OP_MINU, OP_MIN: begin
         for (int unsigned i = 0; i < ALU_BYTES; i++) begin
-          result[8*i+:8] = flag[top_byte(BYTE_W'(i), sew)] ? b[8*i+:8] : a[8*i+:8];
+          result[8*i+:8] = b_first[i] ? b[8*i+:8] : a[8*i+:8];
         end
       end
       OP_MAXU, OP_MAX: begin
         for (int unsigned i = 0; i < ALU_BYTES; i++) begin
-          result[8*i+:8] = flag[top_byte(BYTE_W'(i), sew)] ? a[8*i+:8] : b[8*i+:8];
+          result[8*i+:8] = b_first[i] ? a[8*i+:8] : b[8*i+:8];
         end
       end
       OP_MERGE: begin
