@@ -183,11 +183,11 @@ module kok_lane_div
   );
 
   // ITERATION
-  // The shifted partial remainder has 65 bits. Its top bit alone means the
-  // divisor fits.
+  // After k iterations the partial remainder holds at most k dividend bits,
+  // so shifted left it still fits 64 bits and the carry alone decides.
   logic fits;
 
-  assign fits = partial[BITS-1] || main_carry[BITS/8-1];
+  assign fits = main_carry[BITS/8-1];
 
   always_ff @(posedge clk) begin
     if (state == DIV_SETUP) begin
