@@ -179,7 +179,8 @@ ALU
      - element results
    * - ``mask_bits``
      - 8
-     - compare result, carry out or borrow out of each element
+     - compare result, carry out or borrow out of each element, defined for
+       ``OP_MS*``, ``OP_MADC`` and ``OP_MSBC`` only
 
 .. list-table:: ALU operations, per element
    :header-rows: 1
@@ -237,6 +238,14 @@ register is inside the unit and loads when ``valid`` is set. The second half
 saturation value, and its output feeds the old-destination merge directly.
 The pipe therefore keeps the I R X W depth of the ALU pipe, and the two pipes
 keep opposite beat phases.
+
+The averaging ops add both operands shifted right by one, with the carry out
+of their low bits as the carry in, and leave the rounding bit to W. A single
+carry in would not do, because ``vasub`` in ``rnu`` can need the low-bit
+carry and the rounding bit at once. A narrowing clip saturates when the
+shifted value is already out of range, or when it sits at the top of the
+range and its rounding bit is set. Both conditions are known in X, so W only
+selects.
 
 .. list-table:: ``kok_lane_fxp`` ports
    :header-rows: 1
