@@ -15,78 +15,85 @@ bits with byte write enables. Beat b of physical register p is row p/2 of bank
 2(p mod 2)+b. Reads are registered in the RAM, so data is available the cycle
 after the address.
 
-Ten requesters can read in one cycle: the load-store port, the two v0 beats of
-a masked micro-op, the cross-lane read, vs1 and vs2 of each pipe, and old vd of
-each pipe. They take bank ports in that order, the first request to a bank on
-port 0 and the second on port 1. The issue unit never schedules a third, and
-the lane checker asserts it. The requester's bank and port are registered so
-its data can be picked from the right RAM output the next cycle.
+Sixteen requesters can read in one cycle: the load-store port, the two v0
+beats of a masked micro-op, the cross-lane read, vs1, vs2 and old vd of each
+integer pipe, the multiplicands and the addend of the multiply-accumulate
+pipe, and vs1, vs2 and old vd of the divide pipe. They take bank ports in that
+order, the first request to a bank on port 0 and the second on port 1. The
+issue unit never schedules a third, and the lane checker asserts it. The
+requester's bank and port are registered so its data can be picked from the
+right RAM output the next cycle. The load-store port's data leaves the lane
+through that select with no further register.
 
-Writes come from the reset zeroing, the load-store port (one cycle after
-acceptance) and the W stage of each pipe. At most one targets a bank in any
-cycle.
+Writes come from the reset zeroing, the load-store port (from the request
+register in the issue unit), the W stage of each integer pipe and of the
+multiply-accumulate pipe, and the divide pipe's result registers. At most one
+targets a bank in any cycle.
 
-Integer pipes
--------------
+Pipes
+-----
 
-Both pipes are instances of ``kok_lane_pipe`` and carry the same datapath
-(``kok_lane_alu``). Each handles one beat per cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - I
-     - issue unit selects, command register loaded
-   * - R
-     - vs1 and vs2 beat read, element range per byte (vstart to vl), scalar
-       replicated to SEW
-   * - X
-     - operands from the banks, ALU at SEW, v0 bits per byte, old vd beat read
-   * - W
-     - active bytes from the result, others from old vd, beat written
-
-Beat 0 of a micro-op is in R one cycle after select and beat 1 one cycle
-later, so the last beat is written four cycles after select (five when
-masked). Every micro-op writes all eight bytes of both beats of its
-destination. A byte is active when its element lies in [vstart, vl) and, for
-masked ops other than ``vmerge``, its v0 bit is set. Inactive bytes take the
-old destination, or zero when the micro-op carries no old destination (the
-sequencer then guarantees every byte is active).
-
-The v0 bits arrive from the cross-lane unit while the micro-op is in X for
-beat 0. The pipe keeps them for beat 1, because the next masked micro-op can
-use the broadcast in the following cycle.
-
-Operations
-----------
-
-Operand a is vs1 or the scalar, operand b is vs2.
+Every pipe handles one beat per cycle and forms the same per-byte element
+range, the scalar replicated to SEW and the v0 bits of each byte. A byte is
+active when its element lies in [vstart, vl) and, for masked ops other than
+``vmerge``, ``vadc`` and ``vsbc``, its v0 bit is set. ``vmv.s.x`` writes
+element 0 only. The mask logical ops count vstart and vl in bits, so their
+active range is formed per bit. Inactive bytes take the old destination, or
+zero when the micro-op carries no old destination (the sequencer then
+guarantees every byte is active).
 
 .. list-table::
    :header-rows: 1
 
-   * - op
-     - result per element
-   * - ``OP_ADD``, ``OP_SUB``, ``OP_RSUB``
-     - b + a, b − a, a − b
-   * - ``OP_AND``, ``OP_OR``, ``OP_XOR``
-     - bitwise
-   * - ``OP_SLL``, ``OP_SRL``, ``OP_SRA``
-     - b shifted by the low log2(SEW) bits of a
-   * - ``OP_MINU``, ``OP_MIN``, ``OP_MAXU``, ``OP_MAX``
-     - from the sign or carry of b − a
-   * - ``OP_MERGE``
-     - a where v0 is set, else b
-   * - ``OP_MV``
-     - a
+   * - Pipe
+     - Module
+     - Stages
+     - Datapath
+   * - ALU (pipe 0)
+     - ``kok_lane_pipe``
+     - I R X W
+     - ``kok_lane_alu`` in X, element index for ``vid``
+   * - fixed-point (pipe 1)
+     - ``kok_lane_pipe``
+     - I R X W
+     - ``kok_lane_fxp``, first half in X, second half in W
+   * - multiply-accumulate
+     - ``kok_lane_mac_pipe``
+     - I R M1 M2 M3 W
+     - ``kok_lane_mac``
+   * - divide
+     - ``kok_lane_div_pipe``
+     - I R X, then iterative
+     - ``kok_lane_div``
 
-Each element width has its own adder, and compares share it with subtract. The
-other integer ops, the fixed-point ops, the multiply-accumulate pipe and the
-divider are not built. The lane checker asserts that a pipe never receives an
-op outside this table. The fixed-point pipe will add its rounding and
-saturation behind the same command, which already carries ``vxrm``.
+In the integer pipes vs1 and vs2 are read in R, the datapath runs in X while
+old vd is read, and W merges and writes. Beat 0 of an unmasked micro-op is in
+R two cycles after select and beat 1 one cycle later, so the last beat is
+written five cycles after select (six when masked).
+
+The multiply-accumulate pipe reads the multiplicands in R and the addend in
+M1, one cycle later. The addend is old vd, except for ``vmadd`` and
+``vnmsub``, which read old vd as operand b in R and vs2 as the addend. The
+value that serves as old vd travels with the beat to W for the merge. W of
+beat 1 is seven cycles after select.
+
+The divide pipe reads vs1 and vs2 in R and old vd in X, like the integer
+pipes. Beat 0 starts the divider in X, and beat 1 waits in a hold register
+until beat 0 is done. Old vd, the active bytes and both results are held until
+the issue unit sends the two result writes, in consecutive cycles, 2L+4 cycles
+after select (one more when masked), where L is the divider latency of the
+SEW.
+
+The v0 bits arrive from the cross-lane unit while beat 0 is in X (M1 for the
+multiply pipe). Each pipe keeps them for beat 1, because the next masked
+micro-op can use the broadcast in the following cycle.
+
+An integer or multiply pipe also reports, one cycle after beat 1 leaves W,
+whether any active byte of either beat saturated. The issue unit ORs the flags
+of every lane into the micro-op's ``vxsat``.
+
+The ALU's compare and carry-out bits (``mask_bits``) are not used yet,
+because the mask result packing of the operand network is not built.
 
 Datapath
 --------
@@ -286,8 +293,10 @@ selects.
 Multiply-accumulate unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The multiplier is sixteen signed 17x17 multipliers, one per pair of 16-bit
-chunks of a and b. Each chunk is extended with its sign bit when it is the
+The multiplier is an array of signed 17x17 multipliers, one per pair of
+16-bit chunks of a and b. Of the sixteen pairs, the two whose product lies
+above bit 63 and spans two 32-bit elements are left out, because no op
+reads them (``vmulh*`` and ``vsmul`` do not exist at SEW 64). Each chunk is extended with its sign bit when it is the
 top chunk of a signed element and with zero otherwise. At SEW 8 each
 multiplier takes one byte element. M1 forms the partial products. M2 places
 them in a 128-bit product space, where element e of width W owns bits 2We to

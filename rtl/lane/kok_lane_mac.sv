@@ -66,12 +66,27 @@ module kok_lane_mac
     return -1;
   endfunction
 
+  // A multiplier is built only where some SEW reads its product: inside a
+  // 32-bit element, or in the low 64 bits of the product at SEW 64, which
+  // is all that vmul and the widening ops keep there.
+  function automatic logic unit_needed(int unsigned i, int unsigned j);
+    return (CHUNK * i) / 32 == (CHUNK * j) / 32 || CHUNK * (i + j) < BITS;
+  endfunction
+
+  function automatic int unsigned needed_units();
+    int unsigned count = 0;
+    for (int unsigned i = 0; i < CHUNKS; i++) begin
+      for (int unsigned j = 0; j < CHUNKS; j++) count += int'(unit_needed(i, j));
+    end
+    return count;
+  endfunction
+
   // Terms per product field, for the negation constant.
   function automatic int unsigned field_terms(sew_e width);
     unique case (width)
       SEW_8, SEW_16: return 1;
       SEW_32: return 4;
-      default: return 16;
+      default: return needed_units();
     endcase
   endfunction
 
@@ -143,28 +158,33 @@ module kok_lane_mac
   for (genvar i = 0; i < CHUNKS; i++) begin : g_row
     for (genvar j = 0; j < CHUNKS; j++) begin : g_unit
       localparam int ELEMENT8 = byte_element(i, j);
-      logic [FACTOR_W-1:0] factor_a;
-      logic [FACTOR_W-1:0] factor_b;
 
-      always_comb begin
-        logic top_a;
-        logic top_b;
-        top_a = (((i + 1) * CHUNK) & ((8 << work_sew) - 1)) == 0;
-        top_b = (((j + 1) * CHUNK) & ((8 << work_sew) - 1)) == 0;
-        factor_a = {a_signed && top_a && a_work[CHUNK*i+CHUNK-1], a_work[CHUNK*i+:CHUNK]};
-        factor_b = {b_signed && top_b && b_work[CHUNK*j+CHUNK-1], b_work[CHUNK*j+:CHUNK]};
-        if (work_sew == SEW_8) begin
-          if (ELEMENT8 >= 0) begin
-            factor_a = FACTOR_W'($signed({a_signed && a[8*ELEMENT8+7], a[8*ELEMENT8+:8]}));
-            factor_b = FACTOR_W'($signed({b_signed && b[8*ELEMENT8+7], b[8*ELEMENT8+:8]}));
-          end else begin
-            factor_a = '0;
-            factor_b = '0;
+      if (unit_needed(i, j)) begin : g_multiplier
+        logic [FACTOR_W-1:0] factor_a;
+        logic [FACTOR_W-1:0] factor_b;
+
+        always_comb begin
+          logic top_a;
+          logic top_b;
+          top_a = (((i + 1) * CHUNK) & ((8 << work_sew) - 1)) == 0;
+          top_b = (((j + 1) * CHUNK) & ((8 << work_sew) - 1)) == 0;
+          factor_a = {a_signed && top_a && a_work[CHUNK*i+CHUNK-1], a_work[CHUNK*i+:CHUNK]};
+          factor_b = {b_signed && top_b && b_work[CHUNK*j+CHUNK-1], b_work[CHUNK*j+:CHUNK]};
+          if (work_sew == SEW_8) begin
+            if (ELEMENT8 >= 0) begin
+              factor_a = FACTOR_W'($signed({a_signed && a[8*ELEMENT8+7], a[8*ELEMENT8+:8]}));
+              factor_b = FACTOR_W'($signed({b_signed && b[8*ELEMENT8+7], b[8*ELEMENT8+:8]}));
+            end else begin
+              factor_a = '0;
+              factor_b = '0;
+            end
           end
         end
-      end
 
-      assign product[CHUNKS*i+j] = PRODUCT_W'($signed(factor_a) * $signed(factor_b));
+        assign product[CHUNKS*i+j] = PRODUCT_W'($signed(factor_a) * $signed(factor_b));
+      end else begin : g_absent
+        assign product[CHUNKS*i+j] = '0;
+      end
     end
   end
 
@@ -239,7 +259,7 @@ module kok_lane_mac
         int unsigned field_low;
         int unsigned field_high;
         element_shift = m2_work_sew == SEW_8 ? 2'd0 : 2'(m2_work_sew - 2'd1);
-        enabled = (i >> element_shift) == (j >> element_shift);
+        enabled = unit_needed(i, j) && (i >> element_shift) == (j >> element_shift);
         field_low = (i >> element_shift) * field_bits;
         field_high = field_low + field_bits;
         term[CHUNKS*i+j] = '0;
