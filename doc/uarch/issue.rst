@@ -22,9 +22,9 @@ Queues
      - oldest ready first
      - ALU or fixed-point pipe
    * - multiply
-     - none yet
+     - 4
      - in order
-     - multiply and divide pipes (not built)
+     - multiply-accumulate or divide pipe
    * - cross-lane
      - 4
      - in order
@@ -36,9 +36,7 @@ Queues
 
 ``issue_in.queue_ready`` is a queue's free-entry flag. It is low before
 ``ctrl.init_done`` and during ``ctrl.squash``, and it never looks at
-``issue_in.valid``. The multiply queue
-reports no space, because no multiply or divide pipe exists yet. The sequencer
-traps those instructions today.
+``issue_in.valid``.
 
 The arithmetic queue picks one micro-op per cycle with an age matrix. An entry
 is a candidate when every source it reads (vs1 unless scalar, vs2, the second
@@ -55,17 +53,69 @@ within six cycles, so the oldest ready micro-op always leaves within a bound
 
 The cross-lane head goes ahead of the arithmetic pick in the same cycle. It
 reserves its read slot first and the arithmetic pick sees the table with that
-read added.
+read added. The head waits until every register it reads is ready, including
+each register of its source group (``pgroup``), because a gather, slide or
+compress reads the whole group.
+
+The memory queue does not wait for readiness. The load-store unit checks
+``mem_uop.written`` before it reads a source, an index register or a field
+register. Every queued entry still reports all its registers, the source group
+included, in ``preg.issue_busy``, so rename defers their release until the
+micro-op has left the queue. From then on the load-store unit reports them.
+
+Multiply and divide
+-------------------
+
+The multiply queue's head picks after the cross-lane head and ahead of the
+arithmetic queue, once all its sources are ready. A ``UNIT_MUL`` head needs its
+bank slots (multiplicands at S+2 and S+3, addend at S+3 and S+4, writes at S+6
+and S+7, one cycle later when masked) and the two read cycles of the
+multiply-accumulate pipe, which a small reservation vector tracks. A
+``UNIT_DIV`` head needs the divider to be idle and only its read slots. One
+divide runs at a time.
+
+The divider's latency depends only on SEW (``DIV_CYCLES``), so the issue unit
+counts down to the divide's last write instead of waiting for a signal from
+the lanes. When the count shows that beat 0 will be written nine cycles later,
+the unit posts that write at offset 9 of the slot table, beyond the reach of
+every pick, and beat 1 follows in the next cycle. The lanes write both beats
+on ``div_write``. Readiness is set two cycles before the last write, and
+``written`` with it.
+
+Only one masked micro-op may read v0 per cycle, so a masked multiply pick
+keeps the arithmetic queue from picking a masked entry in the same cycle.
+
+Each of the two queues can take the bank slots that the other's oldest ready
+micro-op needs. A queue whose oldest ready micro-op has been passed over for
+four cycles holds the other off (the multiply head wins when both starve), and
+the cross-lane head waits while either starves.
+
+Saturation reports
+------------------
+
+Micro-ops that can set vxsat (``vsadd``, ``vsaddu``, ``vssub``, ``vssubu``,
+``vsmul`` and the narrowing clips) carry ``exec_commit`` and report on
+``arith_done`` with the OR of the saturation flags of every lane, one cycle
+after the flags come back (seven cycles after select for the integer pipes,
+ten for the multiply pipe, one more when masked). Integer pipe reports take
+the port first, and multiply reports wait in a two-entry queue. A squash drops
+every report of a micro-op that has not reported yet, including one still in
+the distribution or v0 hold registers.
 
 Pipe phases
 -----------
+
+A selected micro-op spends one cycle in a distribution register before its
+pipe command is loaded, so every command that reaches the lanes comes from a
+flop, and the select, the slot check and the fan-out to eight lanes fall in
+different cycles.
 
 The ALU pipe (pipe 0) reads its first beat on even cycles and the fixed-point
 pipe (pipe 1) on odd cycles. Each pipe handles one beat per cycle, so a
 micro-op occupies its pipe for two cycles and consecutive micro-ops of one
 instruction alternate between the pipes. An unmasked micro-op selected in
-cycle S reads its first beat in S+1, in the pipe whose phase that is. A masked
-micro-op reads v0 in S+1 and its first beat in S+2, so it goes to the other
+cycle S reads its first beat in S+2, in the pipe whose phase that is. A masked
+micro-op reads v0 in S+2 and its first beat in S+3, so it goes to the other
 pipe and claims that pipe's next read slot. Because the two pipes are always
 one beat apart, their source reads fall in different banks and so do their
 writes.
@@ -85,23 +135,27 @@ add one cycle to every entry except the v0 read.
      - Beat 0
      - Beat 1
    * - v0 read (masked only, both beats)
-     - S+1
-     - S+1
-   * - vs1, vs2 read
-     - S+1
      - S+2
-   * - old vd read
+     - S+2
+   * - vs1, vs2 read
      - S+2
      - S+3
-   * - vd write
+   * - old vd read
      - S+3
      - S+4
+   * - vd write
+     - S+4
+     - S+5
    * - cross-lane vs2 read
-     - S+1
+     - S+2
      - not read
+   * - load-store port read or write, accepted in cycle A
+     - A+1
+     - A+1
 
-The slot table holds, for the current cycle and the next five, the number of
-read ports used in each bank and whether its write port is taken. A pick adds
+The slot table holds, for the current cycle and the next six, the number of
+read ports used in each bank and whether its write port is taken. No pick
+reserves offset 1, which belongs to the load-store port. A pick adds
 its needs and the table shifts by one each cycle. No micro-op needs more than
 two reads of one bank in one cycle, so every micro-op fits an empty table and
 the queue cannot deadlock on slots. A micro-op that does not fit waits and
@@ -113,22 +167,24 @@ Readiness and wakeup
 ``preg_ready[p]`` is cleared when a micro-op that writes p is accepted and is
 set again by the writer:
 
-* An integer pipe micro-op wakes its destination at the end of R0+2, where R0
-  is its first read cycle. A consumer selected in R0+3 reads its first operand
+* An integer pipe micro-op wakes its destination at the end of R0+1, where R0
+  is its first read cycle. A consumer selected in R0+2 reads its first operand
   (or v0) in R0+4, after the last write in R0+3.
-* A load sets readiness at the end of the cycle in which ``vrf.done_valid``
-  names the register.
+* ``vrf.done_valid`` is registered at the boundary. A load sets readiness one
+  cycle after done, at the end of the cycle in which its last write lands.
 
 ``mem_uop.written[p]`` is the true completion flag that the load-store unit
 reads before it reads a register. It is cleared with readiness, set at the end
-of R0+3 for pipe writers, and set one cycle after ``vrf.done_valid`` for loads,
-because the load's last write may land in the bank in the cycle after done.
-Both vectors are all ones after reset, when every register holds zero.
+of R0+3 for pipe writers, and set together with readiness for loads. An
+allocation in the same cycle wins over a late set, because rename may hand out
+a loaded register in the cycle after its done. Both vectors are all ones after
+reset, when every register holds zero.
 
-``preg.issue_busy`` is the OR of every register named by a queued micro-op, by
-a masked micro-op waiting for its first read, by a pending cross-lane read, and
-by every micro-op in the pipes up to and including its last write cycle. It is
-built from registers only.
+``preg.issue_busy`` is the OR of every register named by a queued micro-op
+(source groups included), by a micro-op in the distribution register, by a
+masked micro-op waiting for its first read, by a pending cross-lane read, by
+every micro-op in the pipes up to and including its last write cycle, and by
+the registered load done. It is built from registers only.
 
 Commit and squash
 -----------------
@@ -152,19 +208,24 @@ Load-store port
      - Accepted when
      - Timing
    * - read
-     - ``init_done`` and fewer than two reads reserved in the bank this cycle
-     - bank read in the accepting cycle, ``rd_data`` two cycles after
+     - ``init_done`` and a read port of the bank free next cycle
+     - registered in the issue unit, bank read in the next cycle, ``rd_data``
+       two cycles after acceptance
    * - write
      - ``init_done`` and the bank write port free next cycle
-     - registered in each lane, written in the next cycle
+     - registered in the issue unit, written in the next cycle
    * - done
      - always sampled
-     - readiness at the end of the cycle, ``written`` one cycle later
+     - registered, readiness and ``written`` at the end of the next cycle
 
-Port reads take slots left after the pipes have reserved theirs, which is
-always possible because a pick never reserves the current cycle. Port writes
-never meet a pipe write, because pipes reserve writes at least three cycles
-ahead.
+The request registers sit at the issue boundary, so neither the slot check nor
+a lane's bank address depends on the load-store unit's logic in the same
+cycle. ``rd_ready`` and ``wr_ready`` are per-bank flags registered from the
+slot table, selected by the requested register's bank. This is possible
+because no pick reserves offset 1. ``rd_data`` is the bank output of every
+lane through its registered bank and port select, with no further register, so
+the read latency stays two cycles. Port writes never meet a pipe write,
+because pipes reserve writes at least four cycles ahead.
 
 Reset
 -----
@@ -190,6 +251,11 @@ come from its own model, never from the design. It checks:
   acceptance
 * every ``vmv.x.s`` result, and that no result is reported for a squashed
   micro-op or a micro-op selected after a squash starts
+* that a cross-lane read starts only after vs2 and every register of the
+  micro-op's source group have been written, from the testbench's own record
+  of pending writes
+* every saturation report, its ``vxsat`` against the model, and that only the
+  micro-ops that commit after they execute report
 * no port accepts before ``ctrl.init_done``, zeroing ends within 32 cycles and
   a read in the first cycle after it returns zero
 * every mapped register after each phase, and that ``issue_busy`` clears and
@@ -197,10 +263,22 @@ come from its own model, never from the design. It checks:
 
 The random instructions use every SEW, LMUL from 1/8 to 8, vl from zero to
 VLMAX, a nonzero vstart on one in eight, masks, scalar and immediate forms, and
-v0 written just before masked micro-ops read it. Each run has four parts, each
-counted as one test: the chaining pair from reset, random traffic at full rate,
-random traffic with backpressure and squashes, and a reset in the middle of
-traffic followed by more traffic. The assertions of the bound checkers are on
+v0 written just before masked micro-ops read it. One in three memory micro-ops
+and one in two cross-lane micro-ops carries a source group of one to eight
+registers, which the load-store side holds until the micro-op is done. The random mix also holds the
+fixed-point ops with every ``vxrm``, the multiply and multiply-add ops,
+divides (with zero divisors), ``vadc``, ``vsbc``, ``vid``, ``vmv.s.x`` and the
+mask logical ops. Every write of the multiply and divide pipes is checked as it
+is written. Each run has five parts, each counted as one test: the chaining
+pair from reset, a phase that keeps every pipe busy (below), random traffic at
+full rate, random traffic with backpressure and squashes, and a reset in the
+middle of traffic followed by more traffic.
+
+The every-pipe phase interleaves single-register ``vadd`` (ALU), ``vmacc``
+and ``vsadd`` with loads and stores on other registers, while the load-store
+side reads mapped registers during load write-back. It counts the cycles in
+which the ALU, fixed-point and multiply pipes, a port write and a port read are
+all active, and fails if there are none. The assertions of the bound checkers are on
 in every run.
 
 .. list-table::
@@ -212,13 +290,13 @@ in every run.
      - Target
    * - cycles from the first accept to the last write of two dependent
        LMUL=8, SEW=64 ``vadd.vv``
-     - 21
-     - 21
+     - 22
+     - 22
      - 26
    * - cycle of the second instruction's first read, and of the first
        instruction's last write
-     - 11, 13
-     - 11, 13
+     - 12, 14
+     - 12, 14
      - first before last
 
 The count starts with the cycle the first micro-op is accepted, taken as cycle
@@ -228,17 +306,10 @@ instruction. The top-level figure will add the sequencer and rename latency.
 Limitations
 -----------
 
-* The multiply queue accepts nothing until the multiply and divide pipes exist.
-* The cross-lane head waits only for vs2, which is all ``vmv.x.s`` reads.
-* The write check of the slot table cannot fail with today's pipes, because
-  the two integer pipes never write one bank in the same cycle and port writes
-  check the table themselves. It matters once the multiply pipe writes at a
-  different latency, and no test covers it until then.
+* The cross-lane head, the multiply head and the arithmetic pick check the
+  slot table in series in one cycle. Synthesis has not been run on this
+  arrangement.
 * Timing has not been measured. Synthesis has not been run on these units.
 * One arithmetic micro-op is selected per cycle. The two pipes take turns, so
   this is the pipes' full rate, but a masked micro-op costs the slot in which it
   reads v0.
-* The select, the slot check and the command registers that drive every lane
-  are one stage. The measured chaining figure leaves five cycles against the
-  target, enough for a distribution stage if synthesis shows that the fan-out
-  to eight lanes does not fit.

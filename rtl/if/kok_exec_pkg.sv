@@ -7,6 +7,8 @@ package kok_exec_pkg;
   localparam int unsigned INT_PIPES = 2;
   localparam int unsigned PIPE_ALU = 0;
   localparam int unsigned PIPE_FXP = 1;
+  localparam int unsigned PIPE_MAC = 2;
+  localparam int unsigned SAT_PIPES = 3;  // pipes that report saturation
   localparam int unsigned READ_PORTS = 2;  // per bank
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
@@ -17,20 +19,36 @@ package kok_exec_pkg;
 
   // SCHEDULE
   // Offsets count cycles from the select cycle of an unmasked micro-op. A
-  // masked micro-op reads v0 one cycle after select and runs every later
-  // access one cycle later than an unmasked one.
-  localparam int unsigned SLOT_OFFSETS = 6;
-  localparam int unsigned OFF_MASK_READ = 1;
-  localparam int unsigned OFF_SRC_READ = 1;
-  localparam int unsigned OFF_OLD_READ = 2;
-  localparam int unsigned OFF_WRITE = 3;
-  localparam int unsigned OFF_NET_READ = 1;
+  // selected micro-op spends one cycle in the distribution register, so no
+  // pick ever reserves offset 1, which is left to the load-store port. A
+  // masked micro-op reads v0 first and runs every later access one cycle
+  // later than an unmasked one.
+  localparam int unsigned SLOT_OFFSETS = 10;
+  localparam int unsigned OFF_PORT = 1;
+  localparam int unsigned OFF_MASK_READ = 2;
+  localparam int unsigned OFF_SRC_READ = 2;
+  localparam int unsigned OFF_OLD_READ = 3;
+  localparam int unsigned OFF_WRITE = 4;
+  localparam int unsigned OFF_ADDEND_READ = 3;
+  localparam int unsigned OFF_MAC_WRITE = 6;
+  localparam int unsigned OFF_NET_READ = 2;
   localparam int unsigned MASK_DELAY = 1;
+  // The divider posts each result write beyond the reach of every pick.
+  localparam int unsigned OFF_POST = SLOT_OFFSETS - 1;
 
   // Stages of the flight record, counted from the first source read (R0).
-  localparam int unsigned FLIGHT_STAGES = 4;
-  localparam int unsigned FLIGHT_WAKE = 2;  // consumers may select from R0+3
+  localparam int unsigned FLIGHT_STAGES = 5;
+  localparam int unsigned FLIGHT_WAKE = 1;  // consumers may select from R0+2
   localparam int unsigned FLIGHT_LAST_WRITE = 3;
+  localparam int unsigned FLIGHT_REPORT = 4;  // saturation flags of both beats seen
+  localparam int unsigned MAC_STAGES = 7;
+  localparam int unsigned MAC_WAKE = 3;  // consumers may select from R0+4
+  localparam int unsigned MAC_LAST_WRITE = 5;
+  localparam int unsigned MAC_REPORT = 6;
+
+  // Divider cycles from start to done for one beat, by SEW.
+  localparam int unsigned DIV_CYCLES[4] = '{81, 73, 69, 67};
+  localparam int unsigned DIV_COUNT_W = 9;
 
   typedef logic [1:0] port_count_t;
 
@@ -160,6 +178,45 @@ package kok_exec_pkg;
     return result;
   endfunction
 
+  // vmadd and vnmsub multiply old vd and add vs2, the others add old vd.
+  function automatic logic multiplies_old(op_e op);
+    return op inside {OP_MADD, OP_NMSUB};
+  endfunction
+
+  // Bank accesses of a multiply-accumulate micro-op. The addend, or old vd
+  // for the merge, is read one cycle after the multiplicands.
+  function automatic bank_slots_t mac_slots(ruop_t ruop);
+    bank_slots_t result = '0;
+    int unsigned shift = ruop.uop.mask_valid ? MASK_DELAY : 0;
+    logic swap = multiplies_old(ruop.uop.op);
+    if (ruop.uop.mask_valid) begin
+      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b0);
+      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b1);
+    end
+    for (int unsigned b = 0; b < BEATS; b++) begin
+      if (ruop.uop.src1_valid && !ruop.uop.use_scalar) begin
+        result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc1, b[0]);
+      end
+      if (swap ? ruop.uop.old_valid : ruop.uop.src2_valid) begin
+        result = add_read(result, OFF_SRC_READ + shift + b, swap ? ruop.pold : ruop.psrc2, b[0]);
+      end
+      if (swap ? ruop.uop.src2_valid : ruop.uop.old_valid) begin
+        result = add_read(result, OFF_ADDEND_READ + shift + b, swap ? ruop.psrc2 : ruop.pold, b[0]);
+      end
+      if (ruop.uop.dst_valid) begin
+        result = add_write(result, OFF_MAC_WRITE + shift + b, ruop.pdst, b[0]);
+      end
+    end
+    return result;
+  endfunction
+
+  // Bank reads of a divide micro-op. Its writes are posted when it finishes.
+  function automatic bank_slots_t div_slots(ruop_t ruop);
+    bank_slots_t result = arith_slots(ruop);
+    result.writes = '0;
+    return result;
+  endfunction
+
   // Element 0 of vs2 for a scalar move.
   function automatic bank_slots_t net_slots(ruop_t ruop);
     return add_read('0, OFF_NET_READ, ruop.psrc2, 1'b0);
@@ -175,6 +232,16 @@ package kok_exec_pkg;
       result |= preg_bit(ruop.pgroup_valid[k], ruop.pgroup[k]);
     end
     return result;
+  endfunction
+
+  // Every source a micro-op reads is ready, its whole source group included.
+  function automatic logic all_sources_ready(ruop_t ruop, logic [PHYS_REGS-1:0] ready);
+    logic [PHYS_REGS-1:0] wanted;
+    wanted = preg_bit(ruop.uop.src1_valid && !ruop.uop.use_scalar, ruop.psrc1) |
+        preg_bit(ruop.uop.src2_valid, ruop.psrc2) | preg_bit(ruop.uop.src3_valid, ruop.psrc3) |
+        preg_bit(ruop.uop.old_valid, ruop.pold) | preg_bit(ruop.uop.mask_valid, ruop.pmask) |
+        group_pregs(ruop);
+    return (wanted & ~ready) == '0;
   endfunction
 
   // Every register a micro-op reads or writes.

@@ -8,12 +8,16 @@ interface kok_lane_if;
   logic zero_valid;
   logic [ROW_W-1:0] zero_row;
 
-  // integer pipes and operand network
+  // integer pipes, multiply-accumulate and divide pipes, operand network
   pipe_cmd_t pipe_cmd[INT_PIPES];  // source reads this cycle
+  pipe_cmd_t mac_cmd;
+  pipe_cmd_t div_cmd;
+  logic div_write;  // divider result beat written this cycle
+  logic div_write_beat;
   mask_cmd_t mask_cmd;  // v0 read this cycle
   net_cmd_t net_cmd;  // cross-lane source read this cycle
 
-  // load-store unit port, read in the accepting cycle, written one cycle later
+  // load-store unit port, registered in the issue unit
   logic vrf_rd_valid;
   logic [PREG_W-1:0] vrf_rd_preg;
   logic vrf_rd_beat;
@@ -27,6 +31,10 @@ interface kok_lane_if;
       output zero_valid,
       output zero_row,
       output pipe_cmd,
+      output mac_cmd,
+      output div_cmd,
+      output div_write,
+      output div_write_beat,
       output mask_cmd,
       output net_cmd,
       output vrf_rd_valid,
@@ -42,6 +50,10 @@ interface kok_lane_if;
       input zero_valid,
       input zero_row,
       input pipe_cmd,
+      input mac_cmd,
+      input div_cmd,
+      input div_write,
+      input div_write_beat,
       input mask_cmd,
       input net_cmd,
       input vrf_rd_valid,

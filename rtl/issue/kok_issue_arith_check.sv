@@ -34,10 +34,12 @@ module kok_issue_arith_check #(
   assert property (@(posedge clk) disable iff (rst) candidate != '0 |-> pick != '0);
 
   // The oldest micro-op with its sources ready leaves within a bound that
-  // covers the longest slot and phase wait behind the starvation guard.
+  // covers the guard's four cycles, a wait of the same length while the
+  // multiply head starves, the drain of the ten-offset slot table and the
+  // pipe phase.
   a_oldest_leaves :
   assert property (@(posedge clk) disable iff (rst || squash)
-      (oldest & sources_met) != '0 |-> ##[0:16] ((oldest & pick) != '0 || squash));
+      (oldest & sources_met) != '0 |-> ##[0:24] ((oldest & pick) != '0 || squash));
 
   // The guard counts only cycles in which the oldest ready micro-op was passed over.
   a_starve_counts_passed_oldest :

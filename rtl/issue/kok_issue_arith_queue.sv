@@ -22,6 +22,7 @@ module kok_issue_arith_queue
     input logic                        select_enable,
     input logic        [PHYS_REGS-1:0] preg_ready,
     input bank_slots_t                 slots_used,
+    input logic                        mask_taken,     // the multiply head reads v0 this cycle
     input logic                        r0_pipe,        // pipe whose first read is next cycle
     input logic                        r0_claimed,     // that read slot is taken
 
@@ -31,7 +32,8 @@ module kok_issue_arith_queue
     output logic        sel_pipe,
     output bank_slots_t sel_slots,
 
-    output logic [PHYS_REGS-1:0] pregs
+    output logic [PHYS_REGS-1:0] pregs,
+    output logic                 starving  // only the oldest may go, other heads hold off
 );
 
   ruop_t                      entries       [DEPTH];
@@ -99,8 +101,9 @@ module kok_issue_arith_queue
     for (int unsigned i = 0; i < DEPTH; i++) begin
       target_pipe[i] = entries[i].uop.mask_valid ? !r0_pipe : r0_pipe;
       sources_met[i] = valid[i] && sources_ready(entries[i], preg_ready);
-      candidate[i] = select_enable && sources_met[i] && pipe_allowed(
-          entries[i].uop.unit, target_pipe[i]) && (entries[i].uop.mask_valid || !r0_claimed) &&
+      candidate[i] = select_enable && sources_met[i] &&
+          pipe_allowed(entries[i].uop.unit, target_pipe[i]) && (
+          entries[i].uop.mask_valid || !r0_claimed) && !(entries[i].uop.mask_valid && mask_taken) &&
           slots_fit(slots_used, entry_slots[i]) && (!hold_younger || oldest[i]);
     end
   end
@@ -120,6 +123,7 @@ module kok_issue_arith_queue
 
   assign oldest_passed = select_enable && |(oldest & sources_met) && !(|(oldest & candidate));
   assign hold_younger  = starve_count == STARVE_W'(STARVE_LIMIT);
+  assign starving      = hold_younger;
 
   always_ff @(posedge clk) begin
     if (rst || !oldest_passed) starve_count <= '0;

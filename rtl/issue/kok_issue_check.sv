@@ -64,13 +64,13 @@ module kok_issue_check
 
   a_vrf_read_slot :
   assert property (@(posedge clk) disable iff (rst)
-      rd_valid && rd_ready |-> slots_used.reads[0][bank_of(
+      rd_valid && rd_ready |-> slots_used.reads[OFF_PORT][bank_of(
       rd_preg, rd_beat
   )] < 2'd2);
 
   a_vrf_write_slot :
   assert property (@(posedge clk) disable iff (rst)
-      wr_valid && wr_ready |-> !slots_used.writes[1][bank_of(
+      wr_valid && wr_ready |-> !slots_used.writes[OFF_PORT][bank_of(
       wr_preg, wr_beat
   )]);
 

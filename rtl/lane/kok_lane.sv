@@ -13,7 +13,8 @@ module kok_lane
     input  logic [        FRAG_W-1:0] mask_fragment,  // from the cross-lane unit
     output logic [LANE_BEAT_BITS-1:0] vrf_rd_data,    // load-store unit read
     output logic [    SLICE_BITS-1:0] mask_slice,     // this lane's part of v0
-    output logic [LANE_BEAT_BITS-1:0] net_slice       // operand network read
+    output logic [LANE_BEAT_BITS-1:0] net_slice,      // operand network read
+    output logic [     SAT_PIPES-1:0] saturated       // per pipe, see kok_lane_pipe
 );
 
   // Read requesters in port order. The issue unit never lets more than two
@@ -29,6 +30,12 @@ module kok_lane
     READ_FXP_SRC2,
     READ_ALU_OLD,
     READ_FXP_OLD,
+    READ_MAC_SRC1,
+    READ_MAC_SRC2,
+    READ_MAC_ADDEND,
+    READ_DIV_SRC1,
+    READ_DIV_SRC2,
+    READ_DIV_OLD,
     READERS
   } reader_e;
 
@@ -36,6 +43,8 @@ module kok_lane
     WRITE_VRF,
     WRITE_ALU,
     WRITE_FXP,
+    WRITE_MAC,
+    WRITE_DIV,
     WRITERS
   } writer_e;
 
@@ -78,7 +87,8 @@ module kok_lane
 
   for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
     kok_lane_pipe #(
-        .LANE(LANE)
+        .LANE(LANE),
+        .PIPE(p)
     ) u_pipe (
         .clk          (clk),
         .rst          (rst),
@@ -95,9 +105,82 @@ module kok_lane
         .wr_valid     (pipe_wr_valid[p]),
         .wr_preg      (pipe_wr_preg[p]),
         .wr_beat      (pipe_wr_beat[p]),
-        .wr_data      (pipe_wr_data[p])
+        .wr_data      (pipe_wr_data[p]),
+        .saturated    (saturated[p])
     );
   end
+
+  // MULTIPLY AND DIVIDE PIPES
+  logic [1:0] mac_src_rd_valid;
+  logic [PREG_W-1:0] mac_src_rd_preg[2];
+  logic mac_src_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] mac_src_data[2];
+  logic mac_addend_rd_valid;
+  logic [PREG_W-1:0] mac_addend_rd_preg;
+  logic mac_addend_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] mac_addend_data;
+  logic mac_wr_valid;
+  logic [PREG_W-1:0] mac_wr_preg;
+  logic mac_wr_beat;
+  logic [LANE_BEAT_BITS-1:0] mac_wr_data;
+
+  kok_lane_mac_pipe #(
+      .LANE(LANE)
+  ) u_mac_pipe (
+      .clk            (clk),
+      .rst            (rst),
+      .cmd            (cmd.mac_cmd),
+      .mask_fragment  (mask_fragment),
+      .src_rd_valid   (mac_src_rd_valid),
+      .src_rd_preg    (mac_src_rd_preg),
+      .src_rd_beat    (mac_src_rd_beat),
+      .src_data       (mac_src_data),
+      .addend_rd_valid(mac_addend_rd_valid),
+      .addend_rd_preg (mac_addend_rd_preg),
+      .addend_rd_beat (mac_addend_rd_beat),
+      .addend_data    (mac_addend_data),
+      .wr_valid       (mac_wr_valid),
+      .wr_preg        (mac_wr_preg),
+      .wr_beat        (mac_wr_beat),
+      .wr_data        (mac_wr_data),
+      .saturated      (saturated[PIPE_MAC])
+  );
+
+  logic [1:0] div_src_rd_valid;
+  logic [PREG_W-1:0] div_src_rd_preg[2];
+  logic div_src_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] div_src_data[2];
+  logic div_old_rd_valid;
+  logic [PREG_W-1:0] div_old_rd_preg;
+  logic div_old_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] div_old_data;
+  logic div_wr_valid;
+  logic [PREG_W-1:0] div_wr_preg;
+  logic div_wr_beat;
+  logic [LANE_BEAT_BITS-1:0] div_wr_data;
+
+  kok_lane_div_pipe #(
+      .LANE(LANE)
+  ) u_div_pipe (
+      .clk          (clk),
+      .rst          (rst),
+      .cmd          (cmd.div_cmd),
+      .mask_fragment(mask_fragment),
+      .write        (cmd.div_write),
+      .write_beat   (cmd.div_write_beat),
+      .src_rd_valid (div_src_rd_valid),
+      .src_rd_preg  (div_src_rd_preg),
+      .src_rd_beat  (div_src_rd_beat),
+      .src_data     (div_src_data),
+      .old_rd_valid (div_old_rd_valid),
+      .old_rd_preg  (div_old_rd_preg),
+      .old_rd_beat  (div_old_rd_beat),
+      .old_data     (div_old_data),
+      .wr_valid     (div_wr_valid),
+      .wr_preg      (div_wr_preg),
+      .wr_beat      (div_wr_beat),
+      .wr_data      (div_wr_data)
+  );
 
   // READ REQUESTS
   always_comb begin
@@ -126,6 +209,21 @@ module kok_lane
       rd_preg[READ_ALU_OLD+p]  = old_rd_preg[p];
       rd_beat[READ_ALU_OLD+p]  = old_rd_beat[p];
     end
+
+    for (int unsigned s = 0; s < 2; s++) begin
+      rd_valid[READ_MAC_SRC1+s] = mac_src_rd_valid[s];
+      rd_preg[READ_MAC_SRC1+s]  = mac_src_rd_preg[s];
+      rd_beat[READ_MAC_SRC1+s]  = mac_src_rd_beat;
+      rd_valid[READ_DIV_SRC1+s] = div_src_rd_valid[s];
+      rd_preg[READ_DIV_SRC1+s]  = div_src_rd_preg[s];
+      rd_beat[READ_DIV_SRC1+s]  = div_src_rd_beat;
+    end
+    rd_valid[READ_MAC_ADDEND] = mac_addend_rd_valid;
+    rd_preg[READ_MAC_ADDEND] = mac_addend_rd_preg;
+    rd_beat[READ_MAC_ADDEND] = mac_addend_rd_beat;
+    rd_valid[READ_DIV_OLD] = div_old_rd_valid;
+    rd_preg[READ_DIV_OLD] = div_old_rd_preg;
+    rd_beat[READ_DIV_OLD] = div_old_rd_beat;
   end
 
   // PORT ASSIGNMENT
@@ -171,37 +269,28 @@ module kok_lane
       src_data[p][1] = rd_data[READ_ALU_SRC1+2*p+1];
       old_data[p] = rd_data[READ_ALU_OLD+p];
     end
+    mac_src_data[0] = rd_data[READ_MAC_SRC1];
+    mac_src_data[1] = rd_data[READ_MAC_SRC2];
+    mac_addend_data = rd_data[READ_MAC_ADDEND];
+    div_src_data[0] = rd_data[READ_DIV_SRC1];
+    div_src_data[1] = rd_data[READ_DIV_SRC2];
+    div_old_data = rd_data[READ_DIV_OLD];
   end
 
-  assign mask_slice = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
-  assign net_slice  = rd_data[READ_NET];
+  assign mask_slice  = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
+  assign net_slice   = rd_data[READ_NET];
 
-  always_ff @(posedge clk) begin
-    vrf_rd_data <= rd_data[READ_VRF];
-  end
+  // The port read reaches the load-store unit straight from the bank output
+  // through the bank and port select, which are registered.
+  assign vrf_rd_data = rd_data[READ_VRF];
 
   // WRITE REQUESTS
-  logic vrf_wr_q;
-  logic [PREG_W-1:0] vrf_wr_preg_q;
-  logic vrf_wr_beat_q;
-  logic [LANE_BEAT_BITS-1:0] vrf_wr_data_q;
-  logic [LANE_BYTES-1:0] vrf_wr_strb_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) vrf_wr_q <= 1'b0;
-    else vrf_wr_q <= cmd.vrf_wr_valid;
-    vrf_wr_preg_q <= cmd.vrf_wr_preg;
-    vrf_wr_beat_q <= cmd.vrf_wr_beat;
-    vrf_wr_data_q <= cmd.vrf_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
-    vrf_wr_strb_q <= cmd.vrf_wr_strb[LANE*LANE_BYTES+:LANE_BYTES];
-  end
-
   always_comb begin
-    wr_valid[WRITE_VRF] = vrf_wr_q;
-    wr_preg[WRITE_VRF]  = vrf_wr_preg_q;
-    wr_beat[WRITE_VRF]  = vrf_wr_beat_q;
-    wr_data[WRITE_VRF]  = vrf_wr_data_q;
-    wr_strb[WRITE_VRF]  = vrf_wr_strb_q;
+    wr_valid[WRITE_VRF] = cmd.vrf_wr_valid;
+    wr_preg[WRITE_VRF]  = cmd.vrf_wr_preg;
+    wr_beat[WRITE_VRF]  = cmd.vrf_wr_beat;
+    wr_data[WRITE_VRF]  = cmd.vrf_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
+    wr_strb[WRITE_VRF]  = cmd.vrf_wr_strb[LANE*LANE_BYTES+:LANE_BYTES];
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       wr_valid[WRITE_ALU+p] = pipe_wr_valid[p];
       wr_preg[WRITE_ALU+p]  = pipe_wr_preg[p];
@@ -209,6 +298,16 @@ module kok_lane
       wr_data[WRITE_ALU+p]  = pipe_wr_data[p];
       wr_strb[WRITE_ALU+p]  = '1;
     end
+    wr_valid[WRITE_MAC] = mac_wr_valid;
+    wr_preg[WRITE_MAC]  = mac_wr_preg;
+    wr_beat[WRITE_MAC]  = mac_wr_beat;
+    wr_data[WRITE_MAC]  = mac_wr_data;
+    wr_strb[WRITE_MAC]  = '1;
+    wr_valid[WRITE_DIV] = div_wr_valid;
+    wr_preg[WRITE_DIV]  = div_wr_preg;
+    wr_beat[WRITE_DIV]  = div_wr_beat;
+    wr_data[WRITE_DIV]  = div_wr_data;
+    wr_strb[WRITE_DIV]  = '1;
   end
 
   // WRITE PORTS

@@ -14,11 +14,15 @@ module kok_lane_check
     input logic      [ PREG_W-1:0] wr_preg   [  WRITERS],
     input logic      [WRITERS-1:0] wr_beat,
     input logic                    zero_valid,
-    input pipe_cmd_t               pipe_cmd  [INT_PIPES]
+    input pipe_cmd_t               pipe_cmd  [INT_PIPES],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pipe_cmd_t               mac_cmd,
+    input pipe_cmd_t               div_cmd
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [2:0] reads_per_bank [BANKS];
-  logic [1:0] writes_per_bank[BANKS];
+  logic [2:0] writes_per_bank[BANKS];
 
   always_comb begin
     for (int unsigned k = 0; k < BANKS; k++) begin
@@ -29,7 +33,7 @@ module kok_lane_check
       end
       for (int unsigned i = 0; i < WRITERS; i++) begin
         if (wr_valid[i] && bank_of(wr_preg[i], wr_beat[i]) == BANK_W'(k)) begin
-          writes_per_bank[k] += 2'd1;
+          writes_per_bank[k] += 3'd1;
         end
       end
     end
@@ -40,19 +44,35 @@ module kok_lane_check
     assert property (@(posedge clk) disable iff (rst) reads_per_bank[k] <= 3'(READ_PORTS));
 
     a_one_write :
-    assert property (@(posedge clk) disable iff (rst) writes_per_bank[k] <= 2'd1);
+    assert property (@(posedge clk) disable iff (rst) writes_per_bank[k] <= 3'd1);
   end
 
   a_zeroing_alone :
   assert property (@(posedge clk) disable iff (rst) zero_valid |-> wr_valid == '0);
 
-  // Only the element-wise ops below have a datapath in the lanes.
-  for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
-    a_supported_op :
-    assert property (@(posedge clk) disable iff (rst)
-        pipe_cmd[p].valid |-> pipe_cmd[p].op inside {OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR,
-            OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV});
-  end
+  // Only the ops below have a datapath behind each pipe.
+  a_alu_op :
+  assert property (@(posedge clk) disable iff (rst)
+      pipe_cmd[PIPE_ALU].valid |-> pipe_cmd[PIPE_ALU].op inside {OP_ADD, OP_SUB, OP_RSUB, OP_AND,
+          OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV,
+          OP_ADC, OP_SBC, OP_ID, OP_MV_S_X, OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR,
+          OP_MORN, OP_MXNOR});
+
+  a_fxp_op :
+  assert property (@(posedge clk) disable iff (rst)
+      pipe_cmd[PIPE_FXP].valid |-> pipe_cmd[PIPE_FXP].op inside {OP_ADD, OP_SUB, OP_RSUB, OP_AND,
+          OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV,
+          OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL,
+          OP_SSRA});
+
+  a_mac_op :
+  assert property (@(posedge clk) disable iff (rst)
+      mac_cmd.valid |-> mac_cmd.op inside {OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC,
+          OP_MADD, OP_NMSUB, OP_SMUL});
+
+  a_div_op :
+  assert property (@(posedge clk) disable iff (rst)
+      div_cmd.valid |-> div_cmd.op inside {OP_DIVU, OP_DIV, OP_REMU, OP_REM});
 
 endmodule
 
@@ -68,5 +88,7 @@ bind kok_lane kok_lane_check #(
     .wr_preg   (wr_preg),
     .wr_beat   (wr_beat),
     .zero_valid(cmd.zero_valid),
-    .pipe_cmd  (cmd.pipe_cmd)
+    .pipe_cmd  (cmd.pipe_cmd),
+    .mac_cmd   (cmd.mac_cmd),
+    .div_cmd   (cmd.div_cmd)
 );

@@ -3,16 +3,13 @@ module kok_lane_pipe
   import kok_pkg::*;
   import kok_exec_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE = 0,
+    parameter int unsigned PIPE = PIPE_ALU
 ) (
     input logic clk,
     input logic rst,
 
-    // The rounding mode is carried for the fixed-point ops, which this pipe
-    // does not execute yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input pipe_cmd_t              cmd,           // R stage
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [FRAG_W-1:0] mask_fragment, // v0 bits of the micro-op in X0
 
     // source reads in R, data in X
@@ -31,19 +28,37 @@ module kok_lane_pipe
     output logic                      wr_valid,
     output logic [        PREG_W-1:0] wr_preg,
     output logic                      wr_beat,
-    output logic [LANE_BEAT_BITS-1:0] wr_data
+    output logic [LANE_BEAT_BITS-1:0] wr_data,
+
+    output logic saturated  // an active element of the micro-op whose last beat left W saturated
 );
 
   localparam int unsigned LANE_BYTE_BASE = LANE * LANE_REG_BYTES;
   localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
+  localparam int unsigned BEAT_BIT_W = $clog2(LANE_BEAT_BITS);
 
   // Register byte index of byte i of this lane's beat.
   function automatic logic [VL_W-1:0] reg_byte(logic beat, int unsigned i);
     return VL_W'(LANE_BYTE_BASE + i) + (beat ? VL_W'(LANE_BYTES) : '0);
   endfunction
 
+  // Bits at or above position, clamped to the beat.
+  function automatic logic [LANE_BEAT_BITS-1:0] bits_from(logic signed [VL_W+1:0] position);
+    if (position <= 0) return '1;
+    if (position >= $signed((VL_W + 2)'(LANE_BEAT_BITS))) return '0;
+    return '1 << BEAT_BIT_W'(position);
+  endfunction
+
+  function automatic logic mask_logic_op(op_e op);
+    return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
+  endfunction
+
   // R STAGE
   logic [LANE_BYTES-1:0] r_body;
+  logic [LANE_BYTES-1:0] r_first;  // byte of element 0
+  logic [LANE_BEAT_BITS-1:0] r_index;  // element index of every element, for vid
+  logic [LANE_BEAT_BITS-1:0] r_bit_body;  // mask register bits in [vstart, vl)
+  logic signed [VL_W+1:0] r_bit_base;
   logic [LANE_BEAT_BITS-1:0] r_scalar;
 
   assign src_rd_valid = {cmd.valid && cmd.src2_valid, cmd.valid && cmd.src1_valid};
@@ -55,10 +70,20 @@ module kok_lane_pipe
   always_comb begin
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
       logic [VL_W-1:0] element;
-      element   = cmd.elem_base + (reg_byte(cmd.beat, i) >> cmd.sew);
+      element = cmd.elem_base + (reg_byte(cmd.beat, i) >> cmd.sew);
       r_body[i] = element >= cmd.vstart && element < cmd.vl;
+      r_first[i] = element == '0;
+      r_index[8*i+:8] = 8'(element >> (8 * (i & ((1 << cmd.sew) - 1))));
     end
   end
+
+  // Mask logical ops count vstart and vl in bits of the register.
+  assign r_bit_base = (VL_W + 2)'(reg_byte(cmd.beat, 0)) <<< 3;
+  assign r_bit_body = bits_from(
+      $signed({2'b00, cmd.vstart}) - r_bit_base
+  ) & ~bits_from(
+      $signed({2'b00, cmd.vl}) - r_bit_base
+  );
 
   always_comb begin
     unique case (cmd.sew)
@@ -74,19 +99,23 @@ module kok_lane_pipe
   logic x_beat;
   op_e x_op;
   sew_e x_sew;
+  vxrm_e x_vxrm;
   logic x_use_scalar;
   logic x_mask_valid;
   logic x_old_valid;
   logic [LANE_BEAT_BITS-1:0] x_scalar;
   logic [LANE_BYTES-1:0] x_body;
+  logic [LANE_BYTES-1:0] x_first;
+  logic [LANE_BEAT_BITS-1:0] x_index;
+  logic [LANE_BEAT_BITS-1:0] x_bit_body;
   logic [PREG_W-1:0] x_pold;
   logic [PREG_W-1:0] x_pdst;
   logic [FRAG_W-1:0] fragment_hold;
   logic [FRAG_W-1:0] x_fragment;
   logic [LANE_BYTES-1:0] x_select;
   logic [LANE_BYTES-1:0] x_active;
+  logic [LANE_BEAT_BITS-1:0] x_active_bits;
   logic [LANE_BEAT_BITS-1:0] x_a;
-  logic [LANE_BEAT_BITS-1:0] x_result;
 
   always_ff @(posedge clk) begin
     if (rst) x_valid <= 1'b0;
@@ -94,11 +123,15 @@ module kok_lane_pipe
     x_beat <= cmd.beat;
     x_op <= cmd.op;
     x_sew <= cmd.sew;
+    x_vxrm <= cmd.vxrm;
     x_use_scalar <= cmd.use_scalar;
     x_mask_valid <= cmd.mask_valid;
     x_old_valid <= cmd.old_valid;
     x_scalar <= r_scalar;
     x_body <= r_body;
+    x_first <= r_first;
+    x_index <= r_index;
+    x_bit_body <= r_bit_body;
     x_pold <= cmd.pold;
     x_pdst <= cmd.pdst;
   end
@@ -111,54 +144,117 @@ module kok_lane_pipe
 
   assign x_fragment = x_beat ? fragment_hold : mask_fragment;
 
+  // Merge and the carry ops read v0 as an operand, so every body element is
+  // written. vmv.s.x writes element 0 only.
   always_comb begin
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
       x_select[i] = x_fragment[FRAG_INDEX_W'(reg_byte(x_beat, i)>>x_sew)];
-      x_active[i] = x_body[i] && (!x_mask_valid || x_op == OP_MERGE || x_select[i]);
+      x_active[i] = x_body[i] && (!x_mask_valid || x_op inside {OP_MERGE, OP_ADC, OP_SBC}
+          || x_select[i]) && (x_op != OP_MV_S_X || x_first[i]);
+      x_active_bits[8*i+:8] = {8{x_active[i]}};
     end
+    if (mask_logic_op(x_op)) x_active_bits = x_bit_body;
   end
 
   assign x_a = x_use_scalar ? x_scalar : src_data[0];
 
-  kok_lane_alu u_alu (
-      .op    (x_op),
-      .sew   (x_sew),
-      .a     (x_a),
-      .b     (src_data[1]),
-      .select(x_select),
-      .result(x_result)
-  );
-
   assign old_rd_valid = x_valid && x_old_valid;
-  assign old_rd_preg  = x_pold;
-  assign old_rd_beat  = x_beat;
+  assign old_rd_preg = x_pold;
+  assign old_rd_beat = x_beat;
 
   // W STAGE
   logic w_valid;
   logic w_beat;
   logic w_old_valid;
+  logic [LANE_BEAT_BITS-1:0] w_active_bits;
   logic [LANE_BYTES-1:0] w_active;
   logic [PREG_W-1:0] w_pdst;
   logic [LANE_BEAT_BITS-1:0] w_result;
+  logic [LANE_BYTES-1:0] w_saturated;
 
   always_ff @(posedge clk) begin
     if (rst) w_valid <= 1'b0;
     else w_valid <= x_valid;
     w_beat <= x_beat;
     w_old_valid <= x_old_valid;
+    w_active_bits <= x_active_bits;
     w_active <= x_active;
     w_pdst <= x_pdst;
-    w_result <= x_result;
+  end
+
+  // DATAPATH
+  if (PIPE == PIPE_ALU) begin : g_alu
+    logic [LANE_BEAT_BITS-1:0] x_result;
+    logic [LANE_BEAT_BITS-1:0] alu_result;
+
+    // The compare and carry-out bits leave through the operand network once
+    // mask packing is built.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LANE_BYTES-1:0] mask_bits;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    kok_lane_alu u_alu (
+        .op       (x_op),
+        .sew      (x_sew),
+        .a        (x_a),
+        .b        (src_data[1]),
+        .select   (x_select),
+        .masked   (x_mask_valid),
+        .result   (alu_result),
+        .mask_bits(mask_bits)
+    );
+
+    assign x_result = x_op == OP_ID ? x_index : alu_result;
+
+    always_ff @(posedge clk) begin
+      w_result <= x_result;
+    end
+
+    assign w_saturated = '0;
+
+    // The rounding mode only matters to the fixed-point pipe.
+    logic unused_vxrm;
+    assign unused_vxrm = ^x_vxrm;
+  end else begin : g_fxp
+    kok_lane_fxp u_fxp (
+        .clk      (clk),
+        .valid    (x_valid),
+        .op       (x_op),
+        .sew      (x_sew),
+        .vxrm     (x_vxrm),
+        .a        (x_a),
+        .b        (src_data[1]),
+        .select   (x_select),
+        .result   (w_result),
+        .saturated(w_saturated)
+    );
+
+    logic unused_index;
+    assign unused_index = ^x_index;
   end
 
   always_comb begin
-    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      wr_data[8*i+:8] = w_active[i] ? w_result[8*i+:8] : w_old_valid ? old_data[8*i+:8] : 8'h00;
+    for (int unsigned i = 0; i < LANE_BEAT_BITS; i++) begin
+      wr_data[i] = w_active_bits[i] ? w_result[i] : w_old_valid && old_data[i];
     end
   end
 
   assign wr_valid = w_valid;
   assign wr_preg  = w_pdst;
   assign wr_beat  = w_beat;
+
+  // SATURATION
+  // Beat 0 is held until beat 1 leaves W, so the flag covers the micro-op.
+  logic saturated_hold;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      saturated_hold <= 1'b0;
+      saturated <= 1'b0;
+    end else begin
+      if (w_valid && !w_beat) saturated_hold <= |(w_saturated & w_active);
+      saturated <= w_valid && w_beat && (saturated_hold || |(w_saturated & w_active));
+    end
+  end
 
 endmodule

@@ -185,18 +185,20 @@ module kok_vpu
   logic [DLEN-1:0] lane_rd_data;
   logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] mask_slices;
   logic [DLEN-1:0] net_slices;
+  logic [LANES*kok_exec_pkg::SAT_PIPES-1:0] lane_saturated;
 
   kok_issue u_issue (
-      .clk         (clk),
-      .rst         (rst),
-      .issue_in    (issue_in),
-      .ctrl        (ctrl),
-      .preg        (preg),
-      .mem_uop     (mem_uop),
-      .vrf         (vrf),
-      .arith_done  (arith_done),
-      .lanes       (lane_cmd),
-      .lane_rd_data(lane_rd_data)
+      .clk           (clk),
+      .rst           (rst),
+      .issue_in      (issue_in),
+      .ctrl          (ctrl),
+      .preg          (preg),
+      .mem_uop       (mem_uop),
+      .vrf           (vrf),
+      .arith_done    (arith_done),
+      .lanes         (lane_cmd),
+      .lane_rd_data  (lane_rd_data),
+      .lane_saturated(lane_saturated)
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -209,7 +211,8 @@ module kok_vpu
         .mask_fragment(mask_fragment),
         .vrf_rd_data  (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .mask_slice   (mask_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
-        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS])
+        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .saturated    (lane_saturated[l*kok_exec_pkg::SAT_PIPES+:kok_exec_pkg::SAT_PIPES])
     );
   end
 

@@ -28,6 +28,7 @@ module kok_exec_tb;
     logic [PREG_W-1:0] prev_map;
     logic [VLEN-1:0]   data;      // load data or expected store data
     logic [XLEN-1:0]   scalar;    // expected vmv.x.s result
+    logic              vxsat;     // expected saturation report
     logic              done;
     int                seq;
   } tb_uop_t;
@@ -54,18 +55,20 @@ module kok_exec_tb;
   logic [DLEN-1:0] lane_rd_data;
   logic [LANES*SLICE-1:0] mask_slices;
   logic [DLEN-1:0] net_slices;
+  logic [LANES*SAT_PIPES-1:0] lane_saturated;
 
   kok_issue u_issue (
-      .clk         (clk),
-      .rst         (rst),
-      .issue_in    (issue_in),
-      .ctrl        (ctrl),
-      .preg        (preg),
-      .mem_uop     (mem_uop),
-      .vrf         (vrf),
-      .arith_done  (arith_done),
-      .lanes       (lane_cmd),
-      .lane_rd_data(lane_rd_data)
+      .clk           (clk),
+      .rst           (rst),
+      .issue_in      (issue_in),
+      .ctrl          (ctrl),
+      .preg          (preg),
+      .mem_uop       (mem_uop),
+      .vrf           (vrf),
+      .arith_done    (arith_done),
+      .lanes         (lane_cmd),
+      .lane_rd_data  (lane_rd_data),
+      .lane_saturated(lane_saturated)
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -78,7 +81,8 @@ module kok_exec_tb;
         .mask_fragment(mask_fragment),
         .vrf_rd_data  (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .mask_slice   (mask_slices[l*SLICE+:SLICE]),
-        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS])
+        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .saturated    (lane_saturated[l*SAT_PIPES+:SAT_PIPES])
     );
   end
 
@@ -104,6 +108,7 @@ module kok_exec_tb;
   int instr_count;
   int uop_seq;
   logic [PHYS_REGS-1:0] squashed_dst;  // destinations of dropped integer micro-ops
+  logic [PHYS_REGS-1:0] pending_write;  // accepted writer has not written its last beat
   int unsigned squash_cycle;
   int last_vd;
   logic trace;
@@ -134,6 +139,8 @@ module kok_exec_tb;
   int unsigned mem_ready_pct;
   int unsigned squash_per_mille;
   int unsigned front_pct;
+  logic divides;  // divide micro-ops in the random mix
+  int unsigned probe_pct;
 
   int unsigned tests_passed = 0;
   int unsigned tests_failed = 0;
@@ -201,30 +208,208 @@ module kok_exec_tb;
       OP_MAXU: r = (b < a) ? a : b;
       OP_MAX: r = ($signed(sb) < $signed(sa)) ? a : b;
       OP_MERGE: r = select ? a : b;
-      OP_MV: r = a;
+      OP_MV, OP_MV_S_X: r = a;
+      OP_ADC: r = b + a + 64'(select);
+      OP_SBC: r = b - a - 64'(select);
       default: r = 'x;
     endcase
     return r & mask;
   endfunction
 
-  function automatic logic [VLEN-1:0] model_arith(ruop_t r);
+  // Rounding increment of RVV 1.0 for value v shifted right by d bits.
+  function automatic logic round_bit(vxrm_e vxrm, logic [65:0] v, int unsigned d);
+    logic [65:0] below = (d >= 2) ? (v & ((66'd1 << (d - 1)) - 1)) : '0;
+    if (d == 0) return 1'b0;
+    unique case (vxrm)
+      VXRM_RNU: return v[d-1];
+      VXRM_RNE: return v[d-1] && (below != '0 || v[d]);
+      VXRM_RDN: return 1'b0;
+      default:  return !v[d] && (v & ((66'd1 << d) - 1)) != '0;
+    endcase
+  endfunction
+
+  // Fixed-point element ops, with the saturation flag.
+  function automatic logic [63:0] fixed_op(op_e op, int unsigned bits, vxrm_e vxrm, logic [63:0] a,
+                                           logic [63:0] b, output logic saturated);
+    logic [63:0] mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
+    logic signed [65:0] sa;
+    logic signed [65:0] sb;
+    logic [65:0] ua;
+    logic [65:0] ub;
+    logic signed [65:0] wide;
+    logic signed [65:0] top = (66'sd1 <<< (bits - 1)) - 1;
+    logic signed [65:0] bottom = -(66'sd1 <<< (bits - 1));
+    int unsigned amount = a & (bits - 1);
+    a &= mask;
+    b &= mask;
+    ua = 66'(a);
+    ub = 66'(b);
+    sa = a[bits-1] ? $signed(ua | ~66'(mask)) : $signed(ua);
+    sb = b[bits-1] ? $signed(ub | ~66'(mask)) : $signed(ub);
+    saturated = 1'b0;
+    unique case (op)
+      OP_SADDU: begin
+        wide = $signed(ub + ua);
+        saturated = wide > $signed(66'(mask));
+        return saturated ? mask : 64'(wide);
+      end
+      OP_SSUBU: begin
+        saturated = ub < ua;
+        return saturated ? '0 : 64'(ub - ua);
+      end
+      OP_SADD, OP_SSUB: begin
+        wide = (op == OP_SADD) ? sb + sa : sb - sa;
+        if (wide > top) begin
+          saturated = 1'b1;
+          wide = top;
+        end else if (wide < bottom) begin
+          saturated = 1'b1;
+          wide = bottom;
+        end
+        return 64'(wide) & mask;
+      end
+      OP_AADDU, OP_ASUBU: begin
+        wide = (op == OP_AADDU) ? $signed(ub + ua) : $signed(ub - ua);
+        return 64'((wide >>> 1) + $signed({65'd0, round_bit(vxrm, 66'(wide), 1)})) & mask;
+      end
+      OP_AADD, OP_ASUB: begin
+        wide = (op == OP_AADD) ? sb + sa : sb - sa;
+        return 64'((wide >>> 1) + $signed({65'd0, round_bit(vxrm, 66'(wide), 1)})) & mask;
+      end
+      OP_SSRL: return 64'((ub >> amount) + 66'(round_bit(vxrm, ub, amount))) & mask;
+      OP_SSRA:
+      return 64'((sb >>> amount) + $signed({65'd0, round_bit(vxrm, 66'(sb), amount)})) & mask;
+      default: return element_op(op, bits, a, b, 1'b0);
+    endcase
+  endfunction
+
+  // Multiply, multiply-add and vsmul elements. d is the old destination.
+  function automatic logic [63:0] multiply_op(op_e op, int unsigned bits, vxrm_e vxrm,
+                                              logic [63:0] a, logic [63:0] b, logic [63:0] d,
+                                              output logic saturated);
+    logic [63:0] mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
+    logic signed [129:0] sa;
+    logic signed [129:0] sb;
+    logic signed [129:0] ua;
+    logic signed [129:0] ub;
+    logic signed [129:0] product;
+    logic signed [129:0] top = (130'sd1 <<< (bits - 1)) - 1;
+    a &= mask;
+    b &= mask;
+    d &= mask;
+    ua = $signed({66'd0, a});
+    ub = $signed({66'd0, b});
+    sa = a[bits-1] ? $signed({66'd0, a} | ~{66'd0, mask}) : ua;
+    sb = b[bits-1] ? $signed({66'd0, b} | ~{66'd0, mask}) : ub;
+    saturated = 1'b0;
+    unique case (op)
+      OP_MUL: return 64'(a * b) & mask;
+      OP_MULH: return 64'((sa * sb) >>> bits) & mask;
+      OP_MULHU: return 64'((ua * ub) >>> bits) & mask;
+      OP_MULHSU: return 64'((sb * ua) >>> bits) & mask;
+      OP_MACC: return (d + a * b) & mask;
+      OP_NMSAC: return (d - a * b) & mask;
+      OP_MADD: return (a * d + b) & mask;
+      OP_NMSUB: return (b - a * d) & mask;
+      default: begin
+        product = sa * sb;
+        product = (product >>> (bits - 1)) +
+            $signed({129'd0, round_bit(vxrm, 66'(product), bits - 1)});
+        if (product > top) begin
+          saturated = 1'b1;
+          product   = top;
+        end
+        return 64'(product) & mask;
+      end
+    endcase
+  endfunction
+
+  // Divide and remainder elements, with RVV's results for a zero divisor and
+  // for signed overflow.
+  function automatic logic [63:0] divide_op(op_e op, int unsigned bits, logic [63:0] a,
+                                            logic [63:0] b);
+    logic [63:0] mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
+    logic signed [64:0] sa;
+    logic signed [64:0] sb;
+    logic [63:0] minimum = 64'd1 << (bits - 1);
+    a &= mask;
+    b &= mask;
+    sa = a[bits-1] ? $signed({1'b1, a | ~mask}) : $signed({1'b0, a});
+    sb = b[bits-1] ? $signed({1'b1, b | ~mask}) : $signed({1'b0, b});
+    unique case (op)
+      OP_DIVU: return (a == 0) ? mask : b / a;
+      OP_REMU: return (a == 0) ? b : b % a;
+      OP_DIV: begin
+        if (a == 0) return mask;
+        if (b == minimum && a == mask) return b;
+        return 64'(sb / sa) & mask;
+      end
+      default: begin
+        if (a == 0) return b;
+        if (b == minimum && a == mask) return '0;
+        return 64'(sb % sa) & mask;
+      end
+    endcase
+  endfunction
+
+  function automatic logic mask_logic_op(op_e op);
+    return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
+  endfunction
+
+  // Mask-register logical ops work on bits vstart to vl-1 of whole registers.
+  function automatic logic [VLEN-1:0] model_mask_logic(ruop_t r);
+    logic [VLEN-1:0] a = model_reg[r.psrc1];
+    logic [VLEN-1:0] b = model_reg[r.psrc2];
+    logic [VLEN-1:0] value;
+    logic [VLEN-1:0] result = r.uop.old_valid ? model_reg[r.pold] : '0;
+    unique case (r.uop.op)
+      OP_MAND:  value = b & a;
+      OP_MNAND: value = ~(b & a);
+      OP_MANDN: value = b & ~a;
+      OP_MXOR:  value = b ^ a;
+      OP_MOR:   value = b | a;
+      OP_MNOR:  value = ~(b | a);
+      OP_MORN:  value = b | ~a;
+      default:  value = ~(b ^ a);
+    endcase
+    for (int unsigned i = 0; i < VLEN; i++) begin
+      if (i >= r.uop.vstart && i < r.uop.vl) result[i] = value[i];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [VLEN-1:0] model_arith(ruop_t r, output logic vxsat);
     int unsigned bytes = sew_bytes(r.uop.sew);
     int unsigned bits = 8 * bytes;
     int unsigned elems = VLENB / bytes;
     logic [VLEN-1:0] old = r.uop.old_valid ? model_reg[r.pold] : '0;
+    logic [VLEN-1:0] old_read = model_reg[r.pold];
     logic [VLEN-1:0] v1 = model_reg[r.psrc1];
     logic [VLEN-1:0] v2 = model_reg[r.psrc2];
     logic [VLEN-1:0] v0 = model_reg[r.pmask];
     logic [VLEN-1:0] result = old;
+    vxsat = 1'b0;
+    if (mask_logic_op(r.uop.op)) return model_mask_logic(r);
     for (int unsigned j = 0; j < elems; j++) begin
       int unsigned e = r.uop.elem_base + j;
       logic [63:0] a = r.uop.use_scalar ? r.uop.scalar : 64'(v1 >> (bits * j));
       logic [63:0] b = 64'(v2 >> (bits * j));
       logic select = v0[e];
       logic active = e >= r.uop.vstart && e < r.uop.vl
-          && (!r.uop.mask_valid || r.uop.op == OP_MERGE || select);
+          && (!r.uop.mask_valid || r.uop.op inside {OP_MERGE, OP_ADC, OP_SBC} || select)
+          && (r.uop.op != OP_MV_S_X || e == 0);
       if (active) begin
-        logic [63:0] value = element_op(r.uop.op, bits, a, b, select);
+        logic [63:0] value;
+        logic saturated;
+        logic [63:0] d = 64'(old_read >> (bits * j));
+        if (r.uop.op == OP_ID) value = 64'(e);
+        else if (r.uop.unit == UNIT_FXP)
+          value = fixed_op(r.uop.op, bits, r.uop.vxrm, a, b, saturated);
+        else if (r.uop.unit == UNIT_MUL)
+          value = multiply_op(r.uop.op, bits, r.uop.vxrm, a, b, d, saturated);
+        else if (r.uop.unit == UNIT_DIV) value = divide_op(r.uop.op, bits, a, b);
+        else value = element_op(r.uop.op, bits, a, b, select);
+        if (r.uop.unit inside {UNIT_FXP, UNIT_MUL} && saturated) vxsat = 1'b1;
         for (int unsigned i = 0; i < bytes; i++) result[8*(bytes*j+i)+:8] = value[8*i+:8];
       end
     end
@@ -264,9 +449,24 @@ module kok_exec_tb;
     u.prev_map = '0;
     u.data = '0;
     u.scalar = '0;
+    u.vxsat = 1'b0;
     u.done = 1'b0;
     u.seq = uop_seq++;
     return u;
+  endfunction
+
+  // A source group read as a whole, as the index registers of an indexed
+  // access or vs2 of a gather would be.
+  function automatic void add_group(ref tb_uop_t u);
+    int unsigned count = rand_range(1, MAX_UOPS);
+    int unsigned base = rand_range(0, ARCH_REGS - count);
+    u.ruop.uop.group_valid = 1'b1;
+    u.ruop.uop.group_base  = AREG_W'(base);
+    u.ruop.uop.group_count = (UOP_IDX_W + 1)'(count);
+    for (int unsigned k = 0; k < count; k++) begin
+      u.ruop.pgroup_valid[k] = 1'b1;
+      u.ruop.pgroup[k] = arch_map[base+k];
+    end
   endfunction
 
   function automatic int unsigned uops_in_flight();
@@ -289,9 +489,9 @@ module kok_exec_tb;
       u.ruop.uop.index = UOP_IDX_W'(k);
       u.ruop.uop.dst_valid = 1'b1;
       u.ruop.uop.dst = AREG_W'(vd + k);
-      u.ruop.uop.src1_valid = !use_scalar && op != OP_MV_X_S;
+      u.ruop.uop.src1_valid = !use_scalar && !(op inside {OP_MV_X_S, OP_ID});
       u.ruop.uop.src1 = AREG_W'(vs1 + k);
-      u.ruop.uop.src2_valid = (op != OP_MV);
+      u.ruop.uop.src2_valid = !(op inside {OP_MV, OP_ID, OP_MV_S_X});
       u.ruop.uop.src2 = AREG_W'(vs2 + k);
       u.ruop.uop.mask_valid = !vm;
       u.ruop.uop.sew = sew;
@@ -301,8 +501,11 @@ module kok_exec_tb;
       u.ruop.uop.elem_base = VL_W'(base);
       u.ruop.uop.use_scalar = use_scalar;
       u.ruop.uop.scalar = scalar;
-      u.ruop.uop.old_valid = (!vm && op != OP_MERGE) || vstart > int'(base)
-          || vl < int'(base + per_reg);
+      u.ruop.uop.vxrm = vxrm_e'($urandom % 4);
+      u.ruop.uop.exec_commit = op inside {OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_SMUL};
+      u.ruop.uop.old_valid = (!vm && !(op inside {OP_MERGE, OP_ADC, OP_SBC})) || vstart > int'(base)
+          || vl < int'(base + per_reg) || op == OP_MV_S_X || mask_logic_op(op) ||
+          op inside {OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB};
       u.ruop.psrc1 = map_before[vs1+k];
       u.ruop.psrc2 = map_before[vs2+k];
       u.ruop.pold = map_before[vd+k];
@@ -314,7 +517,7 @@ module kok_exec_tb;
       u.arch_dst = vd + k;
       u.prev_map = arch_map[vd+k];
       arch_map[vd+k] = u.ruop.pdst;
-      model_reg[u.ruop.pdst] = model_arith(u.ruop);
+      model_reg[u.ruop.pdst] = model_arith(u.ruop, u.vxsat);
       push_uop(u);
     end
     instr_count++;
@@ -332,6 +535,7 @@ module kok_exec_tb;
       u.ruop.pold = arch_map[vd+k];
       u.ruop.prelease = u.ruop.pold;
       u.ruop.release_valid = 1'b1;
+      if ($urandom % 3 == 0) add_group(u);
       u.maps = 1'b1;
       u.arch_dst = vd + k;
       u.prev_map = arch_map[vd+k];
@@ -354,6 +558,7 @@ module kok_exec_tb;
       u.ruop.uop.src3 = AREG_W'(vs3 + k);
       u.ruop.psrc3 = arch_map[vs3+k];
       u.data = model_reg[u.ruop.psrc3];
+      if ($urandom % 3 == 0) add_group(u);
       push_uop(u);
     end
     instr_count++;
@@ -370,6 +575,7 @@ module kok_exec_tb;
     u.ruop.uop.exec_commit = 1'b1;
     u.ruop.psrc2 = arch_map[vs2];
     u.scalar = model_scalar(u.ruop);
+    if ($urandom % 2 == 0) add_group(u);
     push_uop(u);
     instr_count++;
   endfunction
@@ -392,6 +598,48 @@ module kok_exec_tb;
       OP_MERGE,
       OP_MV
   };
+
+  localparam op_e FIXED_OPS[10] = '{
+      OP_SADDU,
+      OP_SADD,
+      OP_SSUBU,
+      OP_SSUB,
+      OP_AADDU,
+      OP_AADD,
+      OP_ASUBU,
+      OP_ASUB,
+      OP_SSRL,
+      OP_SSRA
+  };
+
+  localparam op_e ALU_OPS[12] = '{
+      OP_ADC,
+      OP_SBC,
+      OP_ID,
+      OP_MV_S_X,
+      OP_MAND,
+      OP_MNAND,
+      OP_MANDN,
+      OP_MXOR,
+      OP_MOR,
+      OP_MNOR,
+      OP_MORN,
+      OP_MXNOR
+  };
+
+  localparam op_e MUL_OPS[9] = '{
+      OP_MUL,
+      OP_MULH,
+      OP_MULHU,
+      OP_MULHSU,
+      OP_MACC,
+      OP_NMSAC,
+      OP_MADD,
+      OP_NMSUB,
+      OP_SMUL
+  };
+
+  localparam op_e DIV_OPS[4] = '{OP_DIVU, OP_DIV, OP_REMU, OP_REM};
 
   function automatic logic gen_random();
     int unsigned pick = $urandom % 100;
@@ -429,22 +677,48 @@ module kok_exec_tb;
       return 1'b1;
     end
 
-    op = ARITH_OPS[$urandom%15];
+    pick = $urandom % 100;
+    unit = UNIT_INT;
+    if (pick < 50) begin
+      op = ARITH_OPS[$urandom%15];
+    end else if (pick < 75) begin
+      op   = FIXED_OPS[$urandom%10];
+      unit = UNIT_FXP;
+    end else if (pick < 88) begin
+      op   = ALU_OPS[$urandom%12];
+      unit = UNIT_ALU;
+    end else if (pick < 98 || !divides) begin
+      op   = MUL_OPS[$urandom%9];
+      unit = UNIT_MUL;
+      // Zve64x has no vmulh or vsmul at SEW 64
+      if (op inside {OP_MULH, OP_MULHU, OP_MULHSU, OP_SMUL} && sew == SEW_64) sew = SEW_32;
+    end else begin
+      op   = DIV_OPS[$urandom%4];
+      unit = UNIT_DIV;
+      if (lmul_log > 1) lmul_log = 1;
+    end
+    // vmv.s.x and the mask logical ops are one micro-op at LMUL 1
+    if (op == OP_MV_S_X || mask_logic_op(op)) lmul_log = 0;
+    while (int'(sew) + 3 - lmul_log > 6) sew = sew_e'(sew - 1);
+    emul  = (lmul_log > 0) ? (1 << lmul_log) : 1;
     vlmax = (lmul_log >= 0) ? ((VLENB << lmul_log) >> sew) : ((VLENB >> -lmul_log) >> sew);
-    pick = $urandom % 4;
+    pick  = $urandom % 4;
     unique case (pick)
       0: vl = int'(vlmax);
       1: vl = int'($urandom % (vlmax + 1));
       2: vl = int'(vlmax) - int'($urandom % 3);
       default: vl = int'($urandom % 9);
     endcase
+    if (mask_logic_op(op)) vl = int'($urandom % (VLEN + 1));
     if (vl < 0) vl = 0;
     if ($urandom % 8 == 0) vstart = int'($urandom % (vlmax + 1));
-    vm = (op == OP_MV) ? 1'b1 : (op == OP_MERGE) ? 1'b0 : ($urandom % 2 == 0);
-    use_scalar = ($urandom % 3 == 0);
+    if (mask_logic_op(op) && $urandom % 8 == 0) vstart = int'($urandom % (VLEN + 1));
+    vm = (op inside {OP_MV, OP_MV_S_X} || mask_logic_op(op)) ?
+        1'b1 : (op inside {OP_MERGE, OP_ADC, OP_SBC}) ? 1'b0 : ($urandom % 2 == 0);
+    use_scalar = (op == OP_MV_S_X) || (!mask_logic_op(op) && op != OP_ID && $urandom % 3 == 0);
     scalar = {$urandom, $urandom};
     if (use_scalar && $urandom % 2 == 0) scalar = XLEN'(signed'(5'($urandom)));
-    unit = UNIT_INT;
+    if (unit == UNIT_DIV && $urandom % 4 == 0) scalar = '0;
     if (op inside {OP_SLL, OP_SRL, OP_SRA} && $urandom % 2 == 0) unit = UNIT_ALU;
     if (op inside {OP_ADD, OP_SUB} && $urandom % 8 == 0) unit = UNIT_FXP;
 
@@ -477,6 +751,7 @@ module kok_exec_tb;
     sent_instr = -1;
     mem_q.delete();
     squashed_dst = '0;
+    pending_write = '0;
     squash_cycle = 0;
     lsu_step = 0;
     lsu_pins = '{default: 0};
@@ -589,7 +864,29 @@ module kok_exec_tb;
         end
       end
     end
-    if (arith_done.valid) error("arith_done for an op that does not report");
+    // saturation reports
+    if (arith_done.valid) begin
+      int found = -1;
+      foreach (rob_q[i]) begin
+        if (found < 0 && rob_q[i].kind == KIND_ARITH && rob_q[i].ruop.uop.exec_commit
+            && !rob_q[i].done && rob_q[i].ruop.rob_idx == arith_done.done.rob_idx)
+          found = i;
+      end
+      if (found < 0) begin
+        error($sformatf("arith_done for rob %0d, which expects none", arith_done.done.rob_idx));
+      end else begin
+        checks++;
+        rob_q[found].done = 1'b1;
+        if (arith_done.done.vxsat !== rob_q[found].vxsat) begin
+          error($sformatf(
+                "rob %0d reported vxsat %0d, expected %0d",
+                arith_done.done.rob_idx,
+                arith_done.done.vxsat,
+                rob_q[found].vxsat
+                ));
+        end
+      end
+    end
   endtask
 
   // Released registers return to the free list once nothing reads or writes them.
@@ -693,6 +990,7 @@ module kok_exec_tb;
               u.ruop.psrc1, u.ruop.psrc2, u.ruop.psrc3, u.ruop.pold, u.ruop.pmask);
         end
         rob_q.push_back(u);
+        if (u.ruop.uop.dst_valid) pending_write[u.ruop.pdst] = 1'b1;
         if (u.kind inside {KIND_LOAD, KIND_STORE}) mem_q.push_back(u);
         rob_tail = (rob_tail + 1) % ROB_ENTRIES;
         if (u.ruop.uop.last) sent_instr = u.instr;
@@ -717,6 +1015,8 @@ module kok_exec_tb;
       return;
     end
     if (lsu_q[0].kind == KIND_LOAD) begin
+      // the read port is free while a load writes
+      drive_probe();
       // beat 0 in two writes with split strobes, then beat 1 whole, then done
       if (!wr_hold && ($urandom % 100) < 70 && lsu_step < 3) begin
         logic beat = (lsu_step == 2);
@@ -746,7 +1046,7 @@ module kok_exec_tb;
   // Reads of mapped registers while the store side is quiet.
   task automatic drive_probe();
     int unsigned a;
-    if (rd_hold || probe_active || ($urandom % 100) >= 20) return;
+    if (rd_hold || probe_active || ($urandom % 100) >= probe_pct) return;
     a = $urandom % ARCH_REGS;
     if (!mem_uop.written[arch_map[a]]) return;
     foreach (gen_q[i]) if (gen_q[i].maps && gen_q[i].arch_dst == int'(a)) return;
@@ -760,6 +1060,13 @@ module kok_exec_tb;
     vrf.rd_beat  = probe_beat;
   endtask
 
+  // The load-store side holds a micro-op's group registers until it is done.
+  function automatic void pin_group(tb_uop_t u, int change);
+    for (int unsigned k = 0; k < MAX_UOPS; k++) begin
+      if (u.ruop.pgroup_valid[k]) lsu_pins[u.ruop.pgroup[k]] += change;
+    end
+  endfunction
+
   task automatic settle_lsu();
     if (mem_uop.valid && mem_uop.ready) begin
       if (mem_q.size() == 0) begin
@@ -770,6 +1077,7 @@ module kok_exec_tb;
         lsu_q.push_back(u);
         if (u.kind == KIND_STORE) lsu_pins[u.ruop.psrc3]++;
         else lsu_pins[u.ruop.pdst]++;
+        pin_group(u, 1);
       end
     end
 
@@ -780,8 +1088,10 @@ module kok_exec_tb;
         // done in the cycle of the last write or the one after
         if ($urandom % 2 == 0) begin
           vrf.done_valid = 1'b1;
-          vrf.done_preg  = lsu_q[0].ruop.pdst;
+          vrf.done_preg = lsu_q[0].ruop.pdst;
+          pending_write[lsu_q[0].ruop.pdst] = 1'b0;
           lsu_pins[lsu_q[0].ruop.pdst]--;
+          pin_group(lsu_q[0], -1);
           void'(lsu_q.pop_front());
           lsu_step = 0;
         end
@@ -789,8 +1099,10 @@ module kok_exec_tb;
     end else if (lsu_q.size() != 0 && lsu_q[0].kind == KIND_LOAD && lsu_step == 3
                  && !vrf.wr_valid) begin
       vrf.done_valid = 1'b1;
-      vrf.done_preg  = lsu_q[0].ruop.pdst;
+      vrf.done_preg = lsu_q[0].ruop.pdst;
+      pending_write[lsu_q[0].ruop.pdst] = 1'b0;
       lsu_pins[lsu_q[0].ruop.pdst]--;
+      pin_group(lsu_q[0], -1);
       void'(lsu_q.pop_front());
       lsu_step = 0;
     end
@@ -808,6 +1120,7 @@ module kok_exec_tb;
                          beat: vrf.rd_beat, unpin: vrf.rd_beat});
         lsu_step++;
         if (lsu_step == 2) begin
+          pin_group(lsu_q[0], -1);
           void'(lsu_q.pop_front());
           lsu_step = 0;
         end
@@ -884,7 +1197,7 @@ module kok_exec_tb;
       end
     end
     @(negedge clk);
-    vrf.rd_valid = 1'b0;
+    vrf.rd_valid   = 1'b0;
     vrf.done_valid = 1'b0;
     repeat (4) begin
       observe();
@@ -984,6 +1297,51 @@ module kok_exec_tb;
     return en && bank == int'(bank_of(preg_id, 1'b1)) && row == row_of(preg_id);
   endfunction
 
+  // EVERY PIPE BUSY
+  // Loads, integer adds on both pipes, saturating adds, vmacc and stores
+  // from disjoint register groups, so the ALU, fixed-point and
+  // multiply-accumulate pipes, the load write-back and the store data reads
+  // all compete for the bank ports at once.
+  int unsigned all_busy_cycles;
+
+  task automatic run_all_busy(int unsigned rounds);
+    int unsigned waited = 0;
+    front_pct = 100;
+    mem_ready_pct = 100;
+    squash_per_mille = 0;
+    probe_pct = 100;
+    all_busy_cycles = 0;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      while (free_list.size() < 16 || uops_in_flight() + 16 > ROB_ENTRIES) begin
+        step();
+        if (++waited > STALL_LIMIT) begin
+          error("every-pipe phase stalled");
+          return;
+        end
+      end
+      gen_load(0, 4);
+      for (int k = 0; k < 4; k++) begin
+        gen_arith(OP_ADD, UNIT_ALU, SEW_32, 0, int'(VLENB / 4), 0, 1'b1, 1'b0, '0, 8 + k, 12, 13);
+        gen_arith(OP_MACC, UNIT_MUL, SEW_16, 0, int'(VLENB / 2), 0, 1'b1, 1'b0, '0, 20 + k, 24, 25);
+        gen_arith(OP_SADD, UNIT_FXP, SEW_8, 0, int'(VLENB), 0, 1'b1, 1'b0, '0, 4 + k, 26, 27);
+      end
+      gen_store(16, 4);
+      repeat (12) step();
+    end
+    probe_pct = 20;
+    drain_and_sweep("every pipe busy");
+    $display(
+        "every pipe busy: %0d cycles with the ALU, fixed-point and multiply pipes, a port write and a port read all active",
+        all_busy_cycles);
+    if (all_busy_cycles == 0) error("the pipes and the port were never all busy in one cycle");
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst && lane_cmd.pipe_cmd[PIPE_ALU].valid && lane_cmd.pipe_cmd[PIPE_FXP].valid
+        && lane_cmd.mac_cmd.valid && lane_cmd.vrf_wr_valid && lane_cmd.vrf_rd_valid)
+      all_busy_cycles++;
+  end
+
   // RANDOM TRAFFIC
   task automatic run_random(string phase, int unsigned instructions, logic stop_midway);
     int unsigned generated = 0;
@@ -1018,6 +1376,8 @@ module kok_exec_tb;
     uop_seq = 0;
     last_vd = 0;
     front_hold = 1'b0;
+    divides = 1'b1;
+    probe_pct = 20;
     wr_hold = 1'b0;
     rd_hold = 1'b0;
 
@@ -1029,6 +1389,9 @@ module kok_exec_tb;
     measure_chaining();
     drain_and_sweep("chaining");
     close_test("chaining");
+
+    run_all_busy(40);
+    close_test("every pipe busy");
 
     // random traffic with full rates, then with backpressure and squashes
     front_pct = 100;
@@ -1069,6 +1432,7 @@ module kok_exec_tb;
           automatic logic b = g_lane[l].u_lane.pipe_wr_beat[p];
           automatic logic [63:0] want = model_reg[r][128*l+64*b+:64];
           checks++;
+          if (l == 0 && b) pending_write[r] = 1'b0;
           if (g_lane[l].u_lane.pipe_wr_data[p] !== want) begin
             error($sformatf(
                   "lane %0d pipe %0d wrote p%0d beat %0d %h, expected %h",
@@ -1085,11 +1449,62 @@ module kok_exec_tb;
     end
   end
 
+  for (genvar l = 0; l < LANES; l++) begin : g_unit_write_check
+    always @(negedge clk) begin
+      if (!rst) begin
+        if (g_lane[l].u_lane.mac_wr_valid) begin
+          check_write(l, "multiply", g_lane[l].u_lane.mac_wr_preg, g_lane[l].u_lane.mac_wr_beat,
+                      g_lane[l].u_lane.mac_wr_data);
+        end
+        if (g_lane[l].u_lane.div_wr_valid) begin
+          check_write(l, "divide", g_lane[l].u_lane.div_wr_preg, g_lane[l].u_lane.div_wr_beat,
+                      g_lane[l].u_lane.div_wr_data);
+        end
+      end
+    end
+  end
+
+  function automatic void check_write(int unsigned l, string pipe, logic [PREG_W-1:0] r, logic b,
+                                      logic [63:0] data);
+    logic [63:0] want = model_reg[r][128*l+64*b+:64];
+    checks++;
+    if (l == 0 && b) pending_write[r] = 1'b0;
+    if (data !== want) begin
+      error($sformatf(
+            "lane %0d %s pipe wrote p%0d beat %0d %h, expected %h", l, pipe, r, b, data, want));
+    end
+  endfunction
+
+  // A cross-lane read starts only once vs2 and every register of its source
+  // group have been written.
+  always @(negedge clk) begin
+    if (!rst && lane_cmd.net_cmd.valid) begin
+      foreach (rob_q[i]) begin
+        if (rob_q[i].kind == KIND_SCALAR && rob_q[i].ruop.rob_idx == lane_cmd.net_cmd.rob_idx) begin
+          automatic
+          logic [PHYS_REGS-1:0]
+          reads = group_pregs(
+              rob_q[i].ruop
+          ) | preg_bit(
+              1'b1, rob_q[i].ruop.psrc2
+          );
+          checks++;
+          if ((reads & pending_write) != '0) begin
+            error(
+                $sformatf(
+                "cross-lane read of rob %0d before its sources were written", rob_q[i].ruop.rob_idx
+                ));
+          end
+        end
+      end
+    end
+  end
+
   // A micro-op selected after a squash never belongs to the squashed ones.
   always @(negedge clk) begin
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       if (!rst && lane_cmd.pipe_cmd[p].valid && !lane_cmd.pipe_cmd[p].beat
-          && squashed_dst[lane_cmd.pipe_cmd[p].pdst] && cycle > squash_cycle + 1) begin
+          && squashed_dst[lane_cmd.pipe_cmd[p].pdst] && cycle > squash_cycle + 2) begin
         error($sformatf("squashed micro-op for p%0d started", lane_cmd.pipe_cmd[p].pdst));
       end
     end

@@ -1,0 +1,238 @@
+// Multiply-accumulate pipe of a lane, I R M1 M2 M3 W, one beat per cycle.
+module kok_lane_mac_pipe
+  import kok_pkg::*;
+  import kok_exec_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    input pipe_cmd_t              cmd,           // R stage
+    input logic      [FRAG_W-1:0] mask_fragment, // v0 bits of the micro-op in M1 of beat 0
+
+    // multiplicand reads in R, data in M1
+    output logic [1:0] src_rd_valid,
+    output logic [PREG_W-1:0] src_rd_preg[2],
+    output logic src_rd_beat,
+    input logic [LANE_BEAT_BITS-1:0] src_data[2],
+
+    // addend read in M1, data in M2
+    output logic addend_rd_valid,
+    output logic [PREG_W-1:0] addend_rd_preg,
+    output logic addend_rd_beat,
+    input logic [LANE_BEAT_BITS-1:0] addend_data,
+
+    // destination write in W
+    output logic                      wr_valid,
+    output logic [        PREG_W-1:0] wr_preg,
+    output logic                      wr_beat,
+    output logic [LANE_BEAT_BITS-1:0] wr_data,
+
+    output logic saturated  // an active element of the micro-op whose last beat left W saturated
+);
+
+  localparam int unsigned LANE_BYTE_BASE = LANE * LANE_REG_BYTES;
+  localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
+
+  function automatic logic [VL_W-1:0] reg_byte(logic beat, int unsigned i);
+    return VL_W'(LANE_BYTE_BASE + i) + (beat ? VL_W'(LANE_BYTES) : '0);
+  endfunction
+
+  // vmadd and vnmsub multiply old vd and add vs2, the others add old vd.
+  function automatic logic multiplies_old(op_e op);
+    return op inside {OP_MADD, OP_NMSUB};
+  endfunction
+
+  // R STAGE
+  logic [LANE_BYTES-1:0] r_body;
+  logic [LANE_BEAT_BITS-1:0] r_scalar;
+  logic r_swap;
+
+  assign r_swap = multiplies_old(cmd.op);
+  assign src_rd_valid = {
+    cmd.valid && (r_swap ? cmd.old_valid : cmd.src2_valid), cmd.valid && cmd.src1_valid
+  };
+  assign src_rd_preg[0] = cmd.psrc1;
+  assign src_rd_preg[1] = r_swap ? cmd.pold : cmd.psrc2;
+  assign src_rd_beat = cmd.beat;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+      logic [VL_W-1:0] element;
+      element   = cmd.elem_base + (reg_byte(cmd.beat, i) >> cmd.sew);
+      r_body[i] = element >= cmd.vstart && element < cmd.vl;
+    end
+  end
+
+  always_comb begin
+    unique case (cmd.sew)
+      SEW_8:   r_scalar = {8{cmd.scalar[7:0]}};
+      SEW_16:  r_scalar = {4{cmd.scalar[15:0]}};
+      SEW_32:  r_scalar = {2{cmd.scalar[31:0]}};
+      default: r_scalar = cmd.scalar;
+    endcase
+  end
+
+  // M1 STAGE
+  logic m1_valid;
+  logic m1_beat;
+  op_e m1_op;
+  sew_e m1_sew;
+  vxrm_e m1_vxrm;
+  logic m1_use_scalar;
+  logic m1_mask_valid;
+  logic m1_old_valid;
+  logic m1_swap;
+  logic m1_src2_valid;
+  logic [LANE_BEAT_BITS-1:0] m1_scalar;
+  logic [LANE_BYTES-1:0] m1_body;
+  logic [PREG_W-1:0] m1_psrc2;
+  logic [PREG_W-1:0] m1_pold;
+  logic [PREG_W-1:0] m1_pdst;
+  logic [FRAG_W-1:0] fragment_hold;
+  logic [FRAG_W-1:0] m1_fragment;
+  logic [LANE_BYTES-1:0] m1_active;
+
+  always_ff @(posedge clk) begin
+    if (rst) m1_valid <= 1'b0;
+    else m1_valid <= cmd.valid;
+    m1_beat <= cmd.beat;
+    m1_op <= cmd.op;
+    m1_sew <= cmd.sew;
+    m1_vxrm <= cmd.vxrm;
+    m1_use_scalar <= cmd.use_scalar;
+    m1_mask_valid <= cmd.mask_valid;
+    m1_old_valid <= cmd.old_valid;
+    m1_swap <= r_swap;
+    m1_src2_valid <= cmd.src2_valid;
+    m1_scalar <= r_scalar;
+    m1_body <= r_body;
+    m1_psrc2 <= cmd.psrc2;
+    m1_pold <= cmd.pold;
+    m1_pdst <= cmd.pdst;
+  end
+
+  always_ff @(posedge clk) begin
+    if (m1_valid && !m1_beat) fragment_hold <= mask_fragment;
+  end
+
+  assign m1_fragment = m1_beat ? fragment_hold : mask_fragment;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+      m1_active[i] = m1_body[i] &&
+          (!m1_mask_valid || m1_fragment[FRAG_INDEX_W'(reg_byte(m1_beat, i)>>m1_sew)]);
+    end
+  end
+
+  assign addend_rd_valid = m1_valid && (m1_swap ? m1_src2_valid : m1_old_valid);
+  assign addend_rd_preg  = m1_swap ? m1_psrc2 : m1_pold;
+  assign addend_rd_beat  = m1_beat;
+
+  logic [LANE_BEAT_BITS-1:0] mac_result;
+  logic [LANE_BYTES-1:0] mac_saturated;
+
+  kok_lane_mac u_mac (
+      .clk      (clk),
+      .rst      (rst),
+      .valid    (m1_valid),
+      .op       (m1_op),
+      .sew      (m1_sew),
+      .vxrm     (m1_vxrm),
+      .a        (m1_use_scalar ? m1_scalar : src_data[0]),
+      .b        (src_data[1]),
+      .addend   (addend_data),
+      .result   (mac_result),
+      .saturated(mac_saturated)
+  );
+
+  // M2 STAGE
+  // The old destination for the merge is the addend, or operand b for vmadd
+  // and vnmsub, and travels with the beat.
+  logic m2_valid;
+  logic m2_beat;
+  logic m2_old_valid;
+  logic m2_swap;
+  logic [LANE_BYTES-1:0] m2_active;
+  logic [PREG_W-1:0] m2_pdst;
+  logic [LANE_BEAT_BITS-1:0] m2_b;
+  logic [LANE_BEAT_BITS-1:0] m2_old;
+
+  always_ff @(posedge clk) begin
+    if (rst) m2_valid <= 1'b0;
+    else m2_valid <= m1_valid;
+    m2_beat <= m1_beat;
+    m2_old_valid <= m1_old_valid;
+    m2_swap <= m1_swap;
+    m2_active <= m1_active;
+    m2_pdst <= m1_pdst;
+    m2_b <= src_data[1];
+  end
+
+  assign m2_old = m2_swap ? m2_b : addend_data;
+
+  // M3 STAGE
+  logic m3_valid;
+  logic m3_beat;
+  logic m3_old_valid;
+  logic [LANE_BYTES-1:0] m3_active;
+  logic [PREG_W-1:0] m3_pdst;
+  logic [LANE_BEAT_BITS-1:0] m3_old;
+
+  always_ff @(posedge clk) begin
+    if (rst) m3_valid <= 1'b0;
+    else m3_valid <= m2_valid;
+    m3_beat <= m2_beat;
+    m3_old_valid <= m2_old_valid;
+    m3_active <= m2_active;
+    m3_pdst <= m2_pdst;
+    m3_old <= m2_old;
+  end
+
+  // W STAGE
+  logic w_valid;
+  logic w_beat;
+  logic w_old_valid;
+  logic [LANE_BYTES-1:0] w_active;
+  logic [PREG_W-1:0] w_pdst;
+  logic [LANE_BEAT_BITS-1:0] w_old;
+  logic [LANE_BEAT_BITS-1:0] w_result;
+  logic [LANE_BYTES-1:0] w_saturated;
+
+  always_ff @(posedge clk) begin
+    if (rst) w_valid <= 1'b0;
+    else w_valid <= m3_valid;
+    w_beat <= m3_beat;
+    w_old_valid <= m3_old_valid;
+    w_active <= m3_active;
+    w_pdst <= m3_pdst;
+    w_old <= m3_old;
+    w_result <= mac_result;
+    w_saturated <= mac_saturated;
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+      wr_data[8*i+:8] = w_active[i] ? w_result[8*i+:8] : w_old_valid ? w_old[8*i+:8] : 8'h00;
+    end
+  end
+
+  assign wr_valid = w_valid;
+  assign wr_preg  = w_pdst;
+  assign wr_beat  = w_beat;
+
+  // SATURATION
+  logic saturated_hold;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      saturated_hold <= 1'b0;
+      saturated <= 1'b0;
+    end else begin
+      if (w_valid && !w_beat) saturated_hold <= |(w_saturated & w_active);
+      saturated <= w_valid && w_beat && (saturated_hold || |(w_saturated & w_active));
+    end
+  end
+
+endmodule
