@@ -2,7 +2,7 @@ LANEDP_TB_DIR := build/$(BUILD)/unit-lanedp
 LANEDP_TB_SOURCES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
   rtl/lane/kok_lane_adder.sv rtl/lane/kok_lane_shifter.sv rtl/lane/kok_lane_alu.sv \
   rtl/lane/kok_lane_fxp.sv rtl/lane/kok_lane_mac.sv rtl/lane/kok_lane_div.sv \
-  rtl/lane/kok_lane_div_check.sv \
+  rtl/lane/kok_lane_div_check.sv rtl/lane/kok_lane_mac_check.sv \
   dv/unit/lanedp/lane_ref_pkg.sv dv/unit/lanedp/kok_lanedp_tb.sv
 LANEDP_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/lane/kok_lane_*.sv \
   dv/unit/lanedp/*.sv)
