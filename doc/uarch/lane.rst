@@ -435,8 +435,9 @@ import the same package.
 - The fixed-point and multiply units take a beat on about seven cycles in
   eight, so back-to-back beats and stage enables are both exercised.
 - The divider must raise ``done`` exactly at the latency above, with ``busy``
-  set in between. Some beats start in the ``done`` cycle of the one before,
-  and some are flushed halfway and restarted.
+  set in between. Some beats start in the ``done`` cycle of the one before.
+  Others follow a flush or a reset given halfway through a beat, and start
+  in the first cycle after it, when the divider must already be idle.
 
 Mask results are compared on ``mask_bits`` alone, and every other op on
 ``result`` and ``saturated``. ``kok_lane_div_check`` asserts the divider

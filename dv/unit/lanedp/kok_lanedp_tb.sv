@@ -449,13 +449,17 @@ module kok_lanedp_tb;
 
   // Every beat must finish exactly at its latency, with busy set in
   // between. About one beat in eight starts in the done cycle of the one
-  // before, and about one in sixteen is flushed halfway and restarted.
+  // before. About one in sixteen follows a beat that was flushed halfway,
+  // and as many follow a reset in mid-beat. Those start in the first cycle
+  // after the flush or reset.
   task automatic run_div(job_t jobs[$]);
     logic back_to_back = 1'b0;
     foreach (jobs[n]) begin
       int unsigned cycles;
+      int unsigned interrupt;
       if (!back_to_back) @(negedge clk);
-      if ($urandom_range(15) == 0) begin
+      interrupt = $urandom_range(15);
+      if (interrupt < 2) begin
         div_start = 1'b1;
         div_op = jobs[n].op;
         div_sew = jobs[n].sew;
@@ -464,10 +468,18 @@ module kok_lanedp_tb;
         @(negedge clk);
         div_start = 1'b0;
         repeat (divide_latency(jobs[n].sew) / 2) @(negedge clk);
-        div_flush = 1'b1;
+        if (interrupt == 0) div_flush = 1'b1;
+        else rst = 1'b1;
         @(negedge clk);
         div_flush = 1'b0;
-        check_divide_idle(jobs[n], 3);
+        rst = 1'b0;
+        if (div_busy || div_done) begin
+          failed++;
+          $display("FAIL div %s sew %0d busy or done after %s", jobs[n].op.name(),
+                   8 << jobs[n].sew, interrupt == 0 ? "flush" : "reset");
+        end else begin
+          passed++;
+        end
       end
       div_start = 1'b1;
       div_op = jobs[n].op;
@@ -510,17 +522,6 @@ module kok_lanedp_tb;
     @(negedge clk);
   endtask
 
-  task automatic check_divide_idle(job_t job, int unsigned cycles);
-    for (int unsigned c = 0; c < cycles; c++) begin
-      if (div_done || div_busy) begin
-        failed++;
-        $display("FAIL div %s sew %0d done or busy after flush", job.op.name(), 8 << job.sew);
-        return;
-      end
-      @(negedge clk);
-    end
-    passed++;
-  endtask
 
   // SEQUENCE
   initial begin
