@@ -149,6 +149,12 @@ add one cycle to every entry except the v0 read.
    * - cross-lane vs2 read
      - S+2
      - not read
+   * - old vd read of a compare or carry-out
+     - S+5
+     - S+6
+   * - vd write of a compare or carry-out
+     - S+6
+     - S+7
    * - load-store port read or write, accepted in cycle A
      - A+1
      - A+1
@@ -169,7 +175,8 @@ set again by the writer:
 
 * An integer pipe micro-op wakes its destination at the end of R0+1, where R0
   is its first read cycle. A consumer selected in R0+2 reads its first operand
-  (or v0) in R0+4, after the last write in R0+3.
+  (or v0) in R0+4, after the last write in R0+3. A compare or carry-out writes
+  two cycles later and wakes at the end of R0+3.
 * ``vrf.done_valid`` is registered at the boundary. A load sets readiness one
   cycle after done, at the end of the cycle in which its last write lands.
 

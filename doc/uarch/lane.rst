@@ -15,10 +15,11 @@ bits with byte write enables. Beat b of physical register p is row p/2 of bank
 2(p mod 2)+b. Reads are registered in the RAM, so data is available the cycle
 after the address.
 
-Sixteen requesters can read in one cycle: the load-store port, the two v0
+Seventeen requesters can read in one cycle: the load-store port, the two v0
 beats of a masked micro-op, the cross-lane read, vs1, vs2 and old vd of each
 integer pipe, the multiplicands and the addend of the multiply-accumulate
-pipe, and vs1, vs2 and old vd of the divide pipe. They take bank ports in that
+pipe, vs1, vs2 and old vd of the divide pipe, and old vd of a mask result in
+P1. They take bank ports in that
 order, the first request to a bank on port 0 and the second on port 1. The
 issue unit never schedules a third, and the lane checker asserts it. The
 requester's bank and port are registered so its data can be picked from the
@@ -27,7 +28,8 @@ through that select with no further register.
 
 Writes come from the reset zeroing, the load-store port (from the request
 register in the issue unit), the W stage of each integer pipe and of the
-multiply-accumulate pipe, and the divide pipe's result registers. At most one
+multiply-accumulate pipe, the P2 stage of mask results, and the divide pipe's
+result registers. At most one
 targets a bank in any cycle.
 
 Pipes
@@ -92,8 +94,10 @@ An integer or multiply pipe also reports, one cycle after beat 1 leaves W,
 whether any active byte of either beat saturated. The issue unit ORs the flags
 of every lane into the micro-op's ``vxsat``.
 
-The ALU's compare and carry-out bits (``mask_bits``) are not used yet,
-because the mask result packing of the operand network is not built.
+A compare or carry-out micro-op does not write in W. The ALU pipe registers
+its element flags for the cross-lane unit and carries the micro-op through two
+more stages: P1 reads old vd, and P2 merges the packed fragment into it and
+writes the destination through a separate write port, two cycles after W.
 
 Datapath
 --------

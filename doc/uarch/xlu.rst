@@ -4,7 +4,8 @@ Cross-lane unit
 The cross-lane unit (``kok_xlu``) sits on the operand network between the bank
 reads of every lane and the function units. Today it does two jobs: it sends
 the v0 bits of a masked micro-op to every lane, and it executes ``vmv.x.s``.
-Its micro-ops leave the in-order cross-lane queue of the issue unit.
+It also packs the mask results of compares and carry-outs. Its own micro-ops
+leave the in-order cross-lane queue of the issue unit.
 
 Mask fragment
 -------------
@@ -31,6 +32,41 @@ their first beat is in X.
 
 The read costs masked micro-ops one cycle compared with unmasked ones.
 
+Mask result packing
+-------------------
+
+A compare (``vms*``) or carry-out (``vmadc``, ``vmsbc``) micro-op runs in the
+ALU pipe of every lane and produces one flag per element. Its elements are
+bits ``elem_base`` onwards of the destination, at most VLENB of them, so they
+always lie in one lane's slice of the destination. Each lane registers, after
+X, the flag of every element of the beat and whether the element is active.
+Lane l, beat b holds elements (16l + 8b)/SEW onwards of the micro-op, and the
+unit places each lane's flags at that position of a VLENB-bit fragment. It
+collects beat 0 in one cycle, adds beat 1 in the next and registers the
+fragment, which every lane receives in its P2 stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the first read (R0)
+     - Event
+   * - 1, 2
+     - beat 0 and beat 1 in X, flags registered in every lane
+   * - 2
+     - beat 0 flags placed
+   * - 3
+     - beat 1 flags placed, fragment registered
+   * - 3, 4
+     - old vd beats read (P1)
+   * - 4, 5
+     - destination beats written (P2), the fragment's active bits replacing
+       the destination bits from ``elem_base`` on
+
+With LMUL above 1 each micro-op reads the previous micro-op's destination as
+old vd, so the mask destination is built as a renamed chain.
+
+Widening, narrowing and extension spreads are not built.
+
 Scalar move
 -----------
 
@@ -44,5 +80,5 @@ Limitations
 -----------
 
 Permutations, slides, compress, reductions, mask population and first-set,
-widening and narrowing spreads, and mask result packing are not built. The
-operand network port already carries a beat of every lane for them.
+and widening and narrowing spreads are not built. The operand network port
+already carries a beat of every lane for them.

@@ -30,6 +30,8 @@ package kok_exec_pkg;
   localparam int unsigned OFF_OLD_READ = 3;
   localparam int unsigned OFF_WRITE = 4;
   localparam int unsigned OFF_ADDEND_READ = 3;
+  localparam int unsigned OFF_PACK_READ = 5;  // old vd of a mask result
+  localparam int unsigned OFF_PACK_WRITE = 6;
   localparam int unsigned OFF_MAC_WRITE = 6;
   localparam int unsigned OFF_NET_READ = 2;
   localparam int unsigned MASK_DELAY = 1;
@@ -37,10 +39,12 @@ package kok_exec_pkg;
   localparam int unsigned OFF_POST = SLOT_OFFSETS - 1;
 
   // Stages of the flight record, counted from the first source read (R0).
-  localparam int unsigned FLIGHT_STAGES = 5;
+  localparam int unsigned FLIGHT_STAGES = 6;
   localparam int unsigned FLIGHT_WAKE = 1;  // consumers may select from R0+2
   localparam int unsigned FLIGHT_LAST_WRITE = 3;
   localparam int unsigned FLIGHT_REPORT = 4;  // saturation flags of both beats seen
+  localparam int unsigned PACK_WAKE = 3;  // mask results, written in R0+4 and R0+5
+  localparam int unsigned PACK_LAST_WRITE = 5;
   localparam int unsigned MAC_STAGES = 7;
   localparam int unsigned MAC_WAKE = 3;  // consumers may select from R0+4
   localparam int unsigned MAC_LAST_WRITE = 5;
@@ -153,10 +157,17 @@ package kok_exec_pkg;
     return result;
   endfunction
 
+  // Compares and carry-outs write a mask result through the operand network.
+  function automatic logic mask_result_op(op_e op);
+    return op inside {OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU, OP_MSGT,
+        OP_MADC, OP_MSBC};
+  endfunction
+
   // Bank accesses of an integer pipe micro-op, relative to its select cycle.
   function automatic bank_slots_t arith_slots(ruop_t ruop);
     bank_slots_t result = '0;
     int unsigned shift = ruop.uop.mask_valid ? MASK_DELAY : 0;
+    logic pack = mask_result_op(ruop.uop.op);
     if (ruop.uop.mask_valid) begin
       result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b0);
       result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b1);
@@ -169,10 +180,12 @@ package kok_exec_pkg;
         result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc2, b[0]);
       end
       if (ruop.uop.old_valid) begin
-        result = add_read(result, OFF_OLD_READ + shift + b, ruop.pold, b[0]);
+        result =
+            add_read(result, (pack ? OFF_PACK_READ : OFF_OLD_READ) + shift + b, ruop.pold, b[0]);
       end
       if (ruop.uop.dst_valid) begin
-        result = add_write(result, OFF_WRITE + shift + b, ruop.pdst, b[0]);
+        result =
+            add_write(result, (pack ? OFF_PACK_WRITE : OFF_WRITE) + shift + b, ruop.pdst, b[0]);
       end
     end
     return result;

@@ -65,6 +65,6 @@ interface kok_lane_if;
       input vrf_wr_data,
       input vrf_wr_strb
   );
-  modport xlu(input mask_cmd, input net_cmd);
+  modport xlu(input pipe_cmd, input mask_cmd, input net_cmd);
 
 endinterface

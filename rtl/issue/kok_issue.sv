@@ -29,6 +29,7 @@ module kok_issue
     logic                 dst_valid;
     logic [PREG_W-1:0]    pdst;
     logic                 pipe;
+    logic                 pack;       // mask result, written two cycles later
     logic                 report;     // exec_commit and not squashed
     logic [ROB_IDX_W-1:0] rob_idx;
     logic [PHYS_REGS-1:0] pregs;
@@ -94,12 +95,21 @@ module kok_issue
 
   assign alloc_pregs = preg_bit(in_accept && issue_in.ruop.uop.dst_valid, issue_in.ruop.pdst);
   assign wake_pregs = preg_bit(
-      flight[FLIGHT_WAKE].valid && flight[FLIGHT_WAKE].dst_valid, flight[FLIGHT_WAKE].pdst
+      flight[FLIGHT_WAKE].valid && flight[FLIGHT_WAKE].dst_valid && !flight[FLIGHT_WAKE].pack,
+      flight[FLIGHT_WAKE].pdst
+  ) | preg_bit(
+      flight[PACK_WAKE].valid && flight[PACK_WAKE].dst_valid && flight[PACK_WAKE].pack,
+      flight[PACK_WAKE].pdst
   ) | mul_wake_pregs;
   assign load_done_pregs = preg_bit(load_done, load_done_preg);
   assign finish_pregs = preg_bit(
-      flight[FLIGHT_LAST_WRITE].valid && flight[FLIGHT_LAST_WRITE].dst_valid,
+      flight[FLIGHT_LAST_WRITE].valid && flight[FLIGHT_LAST_WRITE].dst_valid
+          && !flight[FLIGHT_LAST_WRITE].pack,
       flight[FLIGHT_LAST_WRITE].pdst
+  ) | preg_bit(
+      flight[PACK_LAST_WRITE].valid && flight[PACK_LAST_WRITE].dst_valid
+          && flight[PACK_LAST_WRITE].pack,
+      flight[PACK_LAST_WRITE].pdst
   ) | mul_finish_pregs;
 
   // Load done is registered at the boundary, so a loaded register becomes
@@ -415,6 +425,7 @@ module kok_issue
       flight[0].valid <= |pipe_start;
       flight[0].dst_valid <= start_ruop.uop.dst_valid;
       flight[0].pipe <= pipe_start[PIPE_FXP];
+      flight[0].pack <= mask_result_op(start_ruop.uop.op);
       flight[0].pdst <= start_ruop.pdst;
       flight[0].report <= (|pipe_start) && !ctrl.squash
           && (mask_hold_valid ? mask_hold_report : start_ruop.uop.exec_commit);
@@ -424,7 +435,6 @@ module kok_issue
         flight[s] <= flight[s-1];
         if (ctrl.squash) flight[s].report <= 1'b0;
       end
-      flight[FLIGHT_REPORT].pregs <= '0;
     end
   end
 

@@ -10,11 +10,15 @@ module kok_lane
 
     kok_lane_if.lane cmd,
 
-    input  logic [        FRAG_W-1:0] mask_fragment,  // from the cross-lane unit
-    output logic [LANE_BEAT_BITS-1:0] vrf_rd_data,    // load-store unit read
-    output logic [    SLICE_BITS-1:0] mask_slice,     // this lane's part of v0
-    output logic [LANE_BEAT_BITS-1:0] net_slice,      // operand network read
-    output logic [     SAT_PIPES-1:0] saturated       // per pipe, see kok_lane_pipe
+    input  logic [        FRAG_W-1:0] mask_fragment,   // from the cross-lane unit
+    input  logic [        FRAG_W-1:0] fragment_value,  // packed mask result
+    input  logic [        FRAG_W-1:0] fragment_take,
+    output logic [    LANE_BYTES-1:0] pack_value,      // mask result flags of this lane
+    output logic [    LANE_BYTES-1:0] pack_take,
+    output logic [LANE_BEAT_BITS-1:0] vrf_rd_data,     // load-store unit read
+    output logic [    SLICE_BITS-1:0] mask_slice,      // this lane's part of v0
+    output logic [LANE_BEAT_BITS-1:0] net_slice,       // operand network read
+    output logic [     SAT_PIPES-1:0] saturated        // per pipe, see kok_lane_pipe
 );
 
   // Read requesters in port order. The issue unit never lets more than two
@@ -36,6 +40,7 @@ module kok_lane
     READ_DIV_SRC1,
     READ_DIV_SRC2,
     READ_DIV_OLD,
+    READ_PACK_OLD,
     READERS
   } reader_e;
 
@@ -45,6 +50,7 @@ module kok_lane
     WRITE_FXP,
     WRITE_MAC,
     WRITE_DIV,
+    WRITE_PACK,
     WRITERS
   } writer_e;
 
@@ -84,31 +90,57 @@ module kok_lane
   logic [PREG_W-1:0] pipe_wr_preg[INT_PIPES];
   logic [INT_PIPES-1:0] pipe_wr_beat;
   logic [LANE_BEAT_BITS-1:0] pipe_wr_data[INT_PIPES];
+  logic [LANE_BYTES-1:0] pipe_pack_value[INT_PIPES];
+  logic [LANE_BYTES-1:0] pipe_pack_take[INT_PIPES];
+  logic [INT_PIPES-1:0] pack_rd_valid;
+  logic [PREG_W-1:0] pack_rd_preg[INT_PIPES];
+  logic [INT_PIPES-1:0] pack_rd_beat;
+  logic [LANE_BEAT_BITS-1:0] pack_old_data;
+  logic [INT_PIPES-1:0] pack_wr_valid;
+  logic [PREG_W-1:0] pack_wr_preg[INT_PIPES];
+  logic [INT_PIPES-1:0] pack_wr_beat;
+  logic [LANE_BEAT_BITS-1:0] pack_wr_data[INT_PIPES];
 
   for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
     kok_lane_pipe #(
         .LANE(LANE),
         .PIPE(p)
     ) u_pipe (
-        .clk          (clk),
-        .rst          (rst),
-        .cmd          (cmd.pipe_cmd[p]),
-        .mask_fragment(mask_fragment),
-        .src_rd_valid (src_rd_valid[p]),
-        .src_rd_preg  (src_rd_preg[p]),
-        .src_rd_beat  (src_rd_beat[p]),
-        .src_data     (src_data[p]),
-        .old_rd_valid (old_rd_valid[p]),
-        .old_rd_preg  (old_rd_preg[p]),
-        .old_rd_beat  (old_rd_beat[p]),
-        .old_data     (old_data[p]),
-        .wr_valid     (pipe_wr_valid[p]),
-        .wr_preg      (pipe_wr_preg[p]),
-        .wr_beat      (pipe_wr_beat[p]),
-        .wr_data      (pipe_wr_data[p]),
-        .saturated    (saturated[p])
+        .clk           (clk),
+        .rst           (rst),
+        .cmd           (cmd.pipe_cmd[p]),
+        .mask_fragment (mask_fragment),
+        .src_rd_valid  (src_rd_valid[p]),
+        .src_rd_preg   (src_rd_preg[p]),
+        .src_rd_beat   (src_rd_beat[p]),
+        .src_data      (src_data[p]),
+        .old_rd_valid  (old_rd_valid[p]),
+        .old_rd_preg   (old_rd_preg[p]),
+        .old_rd_beat   (old_rd_beat[p]),
+        .old_data      (old_data[p]),
+        .wr_valid      (pipe_wr_valid[p]),
+        .wr_preg       (pipe_wr_preg[p]),
+        .wr_beat       (pipe_wr_beat[p]),
+        .wr_data       (pipe_wr_data[p]),
+        .saturated     (saturated[p]),
+        .pack_value    (pipe_pack_value[p]),
+        .pack_take     (pipe_pack_take[p]),
+        .fragment_value(fragment_value),
+        .fragment_take (fragment_take),
+        .pack_rd_valid (pack_rd_valid[p]),
+        .pack_rd_preg  (pack_rd_preg[p]),
+        .pack_rd_beat  (pack_rd_beat[p]),
+        .pack_old_data (pack_old_data),
+        .pack_wr_valid (pack_wr_valid[p]),
+        .pack_wr_preg  (pack_wr_preg[p]),
+        .pack_wr_beat  (pack_wr_beat[p]),
+        .pack_wr_data  (pack_wr_data[p])
     );
   end
+
+  // Only the ALU pipe produces mask results.
+  assign pack_value = pipe_pack_value[PIPE_ALU];
+  assign pack_take  = pipe_pack_take[PIPE_ALU];
 
   // MULTIPLY AND DIVIDE PIPES
   logic [1:0] mac_src_rd_valid;
@@ -224,6 +256,9 @@ module kok_lane
     rd_valid[READ_DIV_OLD] = div_old_rd_valid;
     rd_preg[READ_DIV_OLD] = div_old_rd_preg;
     rd_beat[READ_DIV_OLD] = div_old_rd_beat;
+    rd_valid[READ_PACK_OLD] = pack_rd_valid[PIPE_ALU];
+    rd_preg[READ_PACK_OLD] = pack_rd_preg[PIPE_ALU];
+    rd_beat[READ_PACK_OLD] = pack_rd_beat[PIPE_ALU];
   end
 
   // PORT ASSIGNMENT
@@ -275,6 +310,7 @@ module kok_lane
     div_src_data[0] = rd_data[READ_DIV_SRC1];
     div_src_data[1] = rd_data[READ_DIV_SRC2];
     div_old_data = rd_data[READ_DIV_OLD];
+    pack_old_data = rd_data[READ_PACK_OLD];
   end
 
   assign mask_slice  = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
@@ -298,16 +334,21 @@ module kok_lane
       wr_data[WRITE_ALU+p]  = pipe_wr_data[p];
       wr_strb[WRITE_ALU+p]  = '1;
     end
-    wr_valid[WRITE_MAC] = mac_wr_valid;
-    wr_preg[WRITE_MAC]  = mac_wr_preg;
-    wr_beat[WRITE_MAC]  = mac_wr_beat;
-    wr_data[WRITE_MAC]  = mac_wr_data;
-    wr_strb[WRITE_MAC]  = '1;
-    wr_valid[WRITE_DIV] = div_wr_valid;
-    wr_preg[WRITE_DIV]  = div_wr_preg;
-    wr_beat[WRITE_DIV]  = div_wr_beat;
-    wr_data[WRITE_DIV]  = div_wr_data;
-    wr_strb[WRITE_DIV]  = '1;
+    wr_valid[WRITE_MAC]  = mac_wr_valid;
+    wr_preg[WRITE_MAC]   = mac_wr_preg;
+    wr_beat[WRITE_MAC]   = mac_wr_beat;
+    wr_data[WRITE_MAC]   = mac_wr_data;
+    wr_strb[WRITE_MAC]   = '1;
+    wr_valid[WRITE_DIV]  = div_wr_valid;
+    wr_preg[WRITE_DIV]   = div_wr_preg;
+    wr_beat[WRITE_DIV]   = div_wr_beat;
+    wr_data[WRITE_DIV]   = div_wr_data;
+    wr_strb[WRITE_DIV]   = '1;
+    wr_valid[WRITE_PACK] = pack_wr_valid[PIPE_ALU];
+    wr_preg[WRITE_PACK]  = pack_wr_preg[PIPE_ALU];
+    wr_beat[WRITE_PACK]  = pack_wr_beat[PIPE_ALU];
+    wr_data[WRITE_PACK]  = pack_wr_data[PIPE_ALU];
+    wr_strb[WRITE_PACK]  = '1;
   end
 
   // WRITE PORTS

@@ -30,12 +30,27 @@ module kok_lane_pipe
     output logic                      wr_beat,
     output logic [LANE_BEAT_BITS-1:0] wr_data,
 
-    output logic saturated  // an active element of the micro-op whose last beat left W saturated
+    output logic saturated,  // an active element of the micro-op whose last beat left W saturated
+
+    // mask result packing, ALU pipe only
+    output logic [    LANE_BYTES-1:0] pack_value,      // compare or carry bit per element, after X
+    output logic [    LANE_BYTES-1:0] pack_take,       // element active
+    input  logic [        FRAG_W-1:0] fragment_value,  // packed bits, in P2 of beat 0
+    input  logic [        FRAG_W-1:0] fragment_take,
+    output logic                      pack_rd_valid,   // old destination read in P1
+    output logic [        PREG_W-1:0] pack_rd_preg,
+    output logic                      pack_rd_beat,
+    input  logic [LANE_BEAT_BITS-1:0] pack_old_data,
+    output logic                      pack_wr_valid,   // destination write in P2
+    output logic [        PREG_W-1:0] pack_wr_preg,
+    output logic                      pack_wr_beat,
+    output logic [LANE_BEAT_BITS-1:0] pack_wr_data
 );
 
   localparam int unsigned LANE_BYTE_BASE = LANE * LANE_REG_BYTES;
   localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
   localparam int unsigned BEAT_BIT_W = $clog2(LANE_BEAT_BITS);
+  localparam int unsigned BYTE_INDEX_W = $clog2(LANE_BYTES);
 
   // Register byte index of byte i of this lane's beat.
   function automatic logic [VL_W-1:0] reg_byte(logic beat, int unsigned i);
@@ -48,6 +63,9 @@ module kok_lane_pipe
     if (position >= $signed((VL_W + 2)'(LANE_BEAT_BITS))) return '0;
     return '1 << BEAT_BIT_W'(position);
   endfunction
+
+  localparam int unsigned LANE_BIT_BASE = LANE * LANE_REG_BYTES * 8;
+  localparam int unsigned FRAG_POS_W = VL_W + 2;
 
   function automatic logic mask_logic_op(op_e op);
     return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
@@ -116,6 +134,8 @@ module kok_lane_pipe
   logic [LANE_BYTES-1:0] x_active;
   logic [LANE_BEAT_BITS-1:0] x_active_bits;
   logic [LANE_BEAT_BITS-1:0] x_a;
+  logic x_pack;
+  logic [VL_W-1:0] x_elem_base;
 
   always_ff @(posedge clk) begin
     if (rst) x_valid <= 1'b0;
@@ -134,7 +154,10 @@ module kok_lane_pipe
     x_bit_body <= r_bit_body;
     x_pold <= cmd.pold;
     x_pdst <= cmd.pdst;
+    x_elem_base <= cmd.elem_base;
   end
+
+  assign x_pack = mask_result_op(x_op);
 
   // The cross-lane unit presents the fragment only while the micro-op is in
   // X0, so it is kept for the second beat.
@@ -149,7 +172,8 @@ module kok_lane_pipe
   always_comb begin
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
       x_select[i] = x_fragment[FRAG_INDEX_W'(reg_byte(x_beat, i)>>x_sew)];
-      x_active[i] = x_body[i] && (!x_mask_valid || x_op inside {OP_MERGE, OP_ADC, OP_SBC}
+      x_active[i] = x_body[i] && (!x_mask_valid
+          || x_op inside {OP_MERGE, OP_ADC, OP_SBC, OP_MADC, OP_MSBC}
           || x_select[i]) && (x_op != OP_MV_S_X || x_first[i]);
       x_active_bits[8*i+:8] = {8{x_active[i]}};
     end
@@ -158,7 +182,8 @@ module kok_lane_pipe
 
   assign x_a = x_use_scalar ? x_scalar : src_data[0];
 
-  assign old_rd_valid = x_valid && x_old_valid;
+  // A mask result reads and writes its destination two cycles after W.
+  assign old_rd_valid = x_valid && x_old_valid && !x_pack;
   assign old_rd_preg = x_pold;
   assign old_rd_beat = x_beat;
 
@@ -171,10 +196,16 @@ module kok_lane_pipe
   logic [PREG_W-1:0] w_pdst;
   logic [LANE_BEAT_BITS-1:0] w_result;
   logic [LANE_BYTES-1:0] w_saturated;
+  logic w_pack;
+  logic [PREG_W-1:0] w_pold;
+  logic [VL_W-1:0] w_elem_base;
 
   always_ff @(posedge clk) begin
     if (rst) w_valid <= 1'b0;
     else w_valid <= x_valid;
+    w_pack <= x_pack;
+    w_pold <= x_pold;
+    w_elem_base <= x_elem_base;
     w_beat <= x_beat;
     w_old_valid <= x_old_valid;
     w_active_bits <= x_active_bits;
@@ -187,11 +218,7 @@ module kok_lane_pipe
     logic [LANE_BEAT_BITS-1:0] x_result;
     logic [LANE_BEAT_BITS-1:0] alu_result;
 
-    // The compare and carry-out bits leave through the operand network once
-    // mask packing is built.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [LANE_BYTES-1:0] mask_bits;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     kok_lane_alu u_alu (
         .op       (x_op),
@@ -208,6 +235,15 @@ module kok_lane_pipe
 
     always_ff @(posedge clk) begin
       w_result <= x_result;
+    end
+
+    // One flag per element of the beat, in element order.
+    always_ff @(posedge clk) begin
+      for (int unsigned e = 0; e < LANE_BYTES; e++) begin
+        pack_value[e] <= x_valid && x_pack && mask_bits[e];
+        pack_take[e]  <= x_valid && x_pack && (e < (LANE_BYTES >> x_sew))
+            && x_active[BYTE_INDEX_W'(e << x_sew)];
+      end
     end
 
     assign w_saturated = '0;
@@ -231,6 +267,8 @@ module kok_lane_pipe
 
     logic unused_index;
     assign unused_index = ^x_index;
+    assign pack_value = '0;
+    assign pack_take = '0;
   end
 
   always_comb begin
@@ -239,9 +277,78 @@ module kok_lane_pipe
     end
   end
 
-  assign wr_valid = w_valid;
+  assign wr_valid = w_valid && !w_pack;
   assign wr_preg  = w_pdst;
   assign wr_beat  = w_beat;
+
+  // MASK RESULT
+  // The cross-lane unit packs the flags of every lane into the micro-op's
+  // fragment, which arrives in P2 of beat 0 and is kept for beat 1. The
+  // fragment's bits replace the destination bits from elem_base on.
+  logic p1_valid;
+  logic p1_beat;
+  logic p1_old_valid;
+  logic [PREG_W-1:0] p1_pold;
+  logic [PREG_W-1:0] p1_pdst;
+  logic [VL_W-1:0] p1_elem_base;
+  logic p2_valid;
+  logic p2_beat;
+  logic p2_old_valid;
+  logic [PREG_W-1:0] p2_pdst;
+  logic [VL_W-1:0] p2_elem_base;
+  logic [FRAG_W-1:0] value_hold;
+  logic [FRAG_W-1:0] take_hold;
+  logic [FRAG_W-1:0] p2_value;
+  logic [FRAG_W-1:0] p2_take;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+    end else begin
+      p1_valid <= w_valid && w_pack;
+      p2_valid <= p1_valid;
+    end
+    p1_beat <= w_beat;
+    p1_old_valid <= w_old_valid;
+    p1_pold <= w_pold;
+    p1_pdst <= w_pdst;
+    p1_elem_base <= w_elem_base;
+    p2_beat <= p1_beat;
+    p2_old_valid <= p1_old_valid;
+    p2_pdst <= p1_pdst;
+    p2_elem_base <= p1_elem_base;
+    if (p2_valid && !p2_beat) begin
+      value_hold <= fragment_value;
+      take_hold  <= fragment_take;
+    end
+  end
+
+  assign p2_value = p2_beat ? value_hold : fragment_value;
+  assign p2_take = p2_beat ? take_hold : fragment_take;
+
+  assign pack_rd_valid = p1_valid && p1_old_valid;
+  assign pack_rd_preg = p1_pold;
+  assign pack_rd_beat = p1_beat;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LANE_BEAT_BITS; i++) begin
+      logic signed [FRAG_POS_W-1:0] position;
+      position = $signed(FRAG_POS_W'(LANE_BIT_BASE + i + (p2_beat ? LANE_BEAT_BITS : 0))) -
+          $signed(FRAG_POS_W'(p2_elem_base));
+      if (position >= 0 && position < $signed(
+              FRAG_POS_W'(FRAG_W)
+          ) && p2_take[FRAG_INDEX_W'(position)]) begin
+        pack_wr_data[i] = p2_value[FRAG_INDEX_W'(position)];
+      end else begin
+        pack_wr_data[i] = p2_old_valid && pack_old_data[i];
+      end
+    end
+  end
+
+  assign pack_wr_valid = p2_valid;
+  assign pack_wr_preg  = p2_pdst;
+  assign pack_wr_beat  = p2_beat;
 
   // SATURATION
   // Beat 0 is held until beat 1 leaves W, so the flag covers the micro-op.

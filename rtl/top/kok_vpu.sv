@@ -186,6 +186,10 @@ module kok_vpu
   logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] mask_slices;
   logic [DLEN-1:0] net_slices;
   logic [LANES*kok_exec_pkg::SAT_PIPES-1:0] lane_saturated;
+  logic [LANES*kok_exec_pkg::LANE_BYTES-1:0] pack_values;
+  logic [LANES*kok_exec_pkg::LANE_BYTES-1:0] pack_takes;
+  logic [kok_exec_pkg::FRAG_W-1:0] fragment_value;
+  logic [kok_exec_pkg::FRAG_W-1:0] fragment_take;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -205,14 +209,18 @@ module kok_vpu
     kok_lane #(
         .LANE(l)
     ) u_lane (
-        .clk          (clk),
-        .rst          (rst),
-        .cmd          (lane_cmd),
-        .mask_fragment(mask_fragment),
-        .vrf_rd_data  (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
-        .mask_slice   (mask_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
-        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
-        .saturated    (lane_saturated[l*kok_exec_pkg::SAT_PIPES+:kok_exec_pkg::SAT_PIPES])
+        .clk           (clk),
+        .rst           (rst),
+        .cmd           (lane_cmd),
+        .mask_fragment (mask_fragment),
+        .fragment_value(fragment_value),
+        .fragment_take (fragment_take),
+        .pack_value    (pack_values[l*kok_exec_pkg::LANE_BYTES+:kok_exec_pkg::LANE_BYTES]),
+        .pack_take     (pack_takes[l*kok_exec_pkg::LANE_BYTES+:kok_exec_pkg::LANE_BYTES]),
+        .vrf_rd_data   (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .mask_slice    (mask_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
+        .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .saturated     (lane_saturated[l*kok_exec_pkg::SAT_PIPES+:kok_exec_pkg::SAT_PIPES])
     );
   end
 
@@ -224,7 +232,11 @@ module kok_vpu
       .xlu_done     (xlu_done),
       .mask_slices  (mask_slices),
       .net_slices   (net_slices),
-      .mask_fragment(mask_fragment)
+      .mask_fragment (mask_fragment),
+      .pack_values   (pack_values),
+      .pack_takes    (pack_takes),
+      .fragment_value(fragment_value),
+      .fragment_take (fragment_take)
   );
   // END EXECUTION CLUSTER
 

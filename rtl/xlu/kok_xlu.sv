@@ -16,7 +16,13 @@ module kok_xlu
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [LANES*LANE_BEAT_BITS-1:0] net_slices,    // network reads
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [              FRAG_W-1:0] mask_fragment  // to every lane
+    output logic [              FRAG_W-1:0] mask_fragment, // to every lane
+
+    // mask result packing
+    input  logic [LANES*LANE_BYTES-1:0] pack_values,     // flags of every lane, in element order
+    input  logic [LANES*LANE_BYTES-1:0] pack_takes,
+    output logic [          FRAG_W-1:0] fragment_value,  // to every lane
+    output logic [          FRAG_W-1:0] fragment_take
 );
 
   localparam int unsigned SLICE_ELEMS_W = $clog2(SLICE_BITS);
@@ -43,6 +49,59 @@ module kok_xlu
 
   always_ff @(posedge clk) begin
     mask_fragment <= fragment;
+  end
+
+  // MASK RESULT PACK
+  // A compare or carry-out micro-op in the ALU pipe hands over the flags of
+  // each beat two cycles after its read. Lane l, beat b holds elements from
+  // (16l + 8b) / SEW bytes on, so each lane's flags land at that fragment
+  // position. The fragment is registered after beat 1 and reaches the lanes
+  // in their P2 stage of beat 0.
+  logic [1:0] pack_valid;
+  logic [1:0] pack_beat;
+  sew_e pack_sew[2];
+  logic [FRAG_W-1:0] value_acc;
+  logic [FRAG_W-1:0] take_acc;
+  logic [FRAG_W-1:0] value_placed;
+  logic [FRAG_W-1:0] take_placed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pack_valid <= '0;
+    end else begin
+      pack_valid <= {
+        pack_valid[0], cmd.pipe_cmd[PIPE_ALU].valid && mask_result_op(cmd.pipe_cmd[PIPE_ALU].op)
+      };
+    end
+    pack_beat   <= {pack_beat[0], cmd.pipe_cmd[PIPE_ALU].beat};
+    pack_sew[0] <= cmd.pipe_cmd[PIPE_ALU].sew;
+    pack_sew[1] <= pack_sew[0];
+  end
+
+  always_comb begin
+    value_placed = '0;
+    take_placed  = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned e = 0; e < LANE_BYTES; e++) begin
+        int unsigned position;
+        position = ((LANE_REG_BYTES * l + LANE_BYTES * int'(pack_beat[1])) >> pack_sew[1]) + e;
+        if (e < (LANE_BYTES >> pack_sew[1]) && position < FRAG_W) begin
+          value_placed[position] = pack_values[l*LANE_BYTES+e];
+          take_placed[position]  = pack_takes[l*LANE_BYTES+e];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_valid[1] && !pack_beat[1]) begin
+      value_acc <= value_placed;
+      take_acc  <= take_placed;
+    end
+    if (pack_valid[1] && pack_beat[1]) begin
+      fragment_value <= value_acc | value_placed;
+      fragment_take  <= take_acc | take_placed;
+    end
   end
 
   // SCALAR MOVE

@@ -23,12 +23,14 @@ module kok_exec_tb;
     ruop_t             ruop;
     kind_e             kind;
     int                instr;
-    logic              maps;      // changes the map of arch_dst
+    logic              maps;          // changes the map of arch_dst
+    logic              chain;         // intermediate link of a mask result chain
+    logic              link_release;  // also frees the previous link at commit
     int                arch_dst;
     logic [PREG_W-1:0] prev_map;
-    logic [VLEN-1:0]   data;      // load data or expected store data
-    logic [XLEN-1:0]   scalar;    // expected vmv.x.s result
-    logic              vxsat;     // expected saturation report
+    logic [VLEN-1:0]   data;          // load data or expected store data
+    logic [XLEN-1:0]   scalar;        // expected vmv.x.s result
+    logic              vxsat;         // expected saturation report
     logic              done;
     int                seq;
   } tb_uop_t;
@@ -56,6 +58,10 @@ module kok_exec_tb;
   logic [LANES*SLICE-1:0] mask_slices;
   logic [DLEN-1:0] net_slices;
   logic [LANES*SAT_PIPES-1:0] lane_saturated;
+  logic [LANES*LANE_BYTES-1:0] pack_values;
+  logic [LANES*LANE_BYTES-1:0] pack_takes;
+  logic [FRAG_W-1:0] fragment_value;
+  logic [FRAG_W-1:0] fragment_take;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -75,26 +81,34 @@ module kok_exec_tb;
     kok_lane #(
         .LANE(l)
     ) u_lane (
-        .clk          (clk),
-        .rst          (rst),
-        .cmd          (lane_cmd),
-        .mask_fragment(mask_fragment),
-        .vrf_rd_data  (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
-        .mask_slice   (mask_slices[l*SLICE+:SLICE]),
-        .net_slice    (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
-        .saturated    (lane_saturated[l*SAT_PIPES+:SAT_PIPES])
+        .clk           (clk),
+        .rst           (rst),
+        .cmd           (lane_cmd),
+        .mask_fragment (mask_fragment),
+        .fragment_value(fragment_value),
+        .fragment_take (fragment_take),
+        .pack_value    (pack_values[l*LANE_BYTES+:LANE_BYTES]),
+        .pack_take     (pack_takes[l*LANE_BYTES+:LANE_BYTES]),
+        .vrf_rd_data   (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .mask_slice    (mask_slices[l*SLICE+:SLICE]),
+        .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .saturated     (lane_saturated[l*SAT_PIPES+:SAT_PIPES])
     );
   end
 
   kok_xlu u_xlu (
-      .clk          (clk),
-      .rst          (rst),
-      .cmd          (lane_cmd),
-      .ctrl         (ctrl),
-      .xlu_done     (xlu_done),
-      .mask_slices  (mask_slices),
-      .net_slices   (net_slices),
-      .mask_fragment(mask_fragment)
+      .clk           (clk),
+      .rst           (rst),
+      .cmd           (lane_cmd),
+      .ctrl          (ctrl),
+      .xlu_done      (xlu_done),
+      .mask_slices   (mask_slices),
+      .net_slices    (net_slices),
+      .mask_fragment (mask_fragment),
+      .pack_values   (pack_values),
+      .pack_takes    (pack_takes),
+      .fragment_value(fragment_value),
+      .fragment_take (fragment_take)
   );
 
   // MODEL STATE
@@ -352,6 +366,59 @@ module kok_exec_tb;
     endcase
   endfunction
 
+  // Compare and carry-out flag of one element.
+  function automatic logic mask_flag(op_e op, int unsigned bits, logic [63:0] a, logic [63:0] b,
+                                     logic carry);
+    logic [63:0] mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
+    logic signed [64:0] sa;
+    logic signed [64:0] sb;
+    logic [64:0] wide;
+    a &= mask;
+    b &= mask;
+    sa = a[bits-1] ? $signed({1'b1, a | ~mask}) : $signed({1'b0, a});
+    sb = b[bits-1] ? $signed({1'b1, b | ~mask}) : $signed({1'b0, b});
+    unique case (op)
+      OP_MSEQ:  return b == a;
+      OP_MSNE:  return b != a;
+      OP_MSLTU: return b < a;
+      OP_MSLT:  return sb < sa;
+      OP_MSLEU: return b <= a;
+      OP_MSLE:  return sb <= sa;
+      OP_MSGTU: return b > a;
+      OP_MSGT:  return sb > sa;
+      OP_MADC: begin
+        wide = 65'(b) + 65'(a) + 65'(carry);
+        return wide[bits];
+      end
+      default: begin
+        wide = 65'(b) - 65'(a) - 65'(carry);
+        return wide[bits];
+      end
+    endcase
+  endfunction
+
+  // One micro-op of a mask result chain: the flags of its source register
+  // replace bits elem_base on of the previous link.
+  function automatic logic [VLEN-1:0] model_mask_result(ruop_t r);
+    int unsigned bytes = sew_bytes(r.uop.sew);
+    int unsigned bits = 8 * bytes;
+    int unsigned elems = VLENB / bytes;
+    logic [VLEN-1:0] v1 = model_reg[r.psrc1];
+    logic [VLEN-1:0] v2 = model_reg[r.psrc2];
+    logic [VLEN-1:0] v0 = model_reg[r.pmask];
+    logic [VLEN-1:0] result = r.uop.old_valid ? model_reg[r.pold] : '0;
+    for (int unsigned j = 0; j < elems; j++) begin
+      int unsigned e = r.uop.elem_base + j;
+      logic [63:0] a = r.uop.use_scalar ? r.uop.scalar : 64'(v1 >> (bits * j));
+      logic [63:0] b = 64'(v2 >> (bits * j));
+      logic carry_op = r.uop.op inside {OP_MADC, OP_MSBC};
+      logic active = e >= r.uop.vstart && e < r.uop.vl && (!r.uop.mask_valid || carry_op || v0[e]);
+      if (active)
+        result[e] = mask_flag(r.uop.op, bits, a, b, carry_op && r.uop.mask_valid && v0[e]);
+    end
+    return result;
+  endfunction
+
   function automatic logic mask_logic_op(op_e op);
     return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
   endfunction
@@ -390,6 +457,9 @@ module kok_exec_tb;
     logic [VLEN-1:0] result = old;
     vxsat = 1'b0;
     if (mask_logic_op(r.uop.op)) return model_mask_logic(r);
+    if (r.uop.op inside {OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU, OP_MSGT,
+                         OP_MADC, OP_MSBC})
+      return model_mask_result(r);
     for (int unsigned j = 0; j < elems; j++) begin
       int unsigned e = r.uop.elem_base + j;
       logic [63:0] a = r.uop.use_scalar ? r.uop.scalar : 64'(v1 >> (bits * j));
@@ -445,6 +515,8 @@ module kok_exec_tb;
     u.kind = kind;
     u.instr = instr_count;
     u.maps = 1'b0;
+    u.chain = 1'b0;
+    u.link_release = 1'b0;
     u.arch_dst = 0;
     u.prev_map = '0;
     u.data = '0;
@@ -517,6 +589,63 @@ module kok_exec_tb;
       u.arch_dst = vd + k;
       u.prev_map = arch_map[vd+k];
       arch_map[vd+k] = u.ruop.pdst;
+      model_reg[u.ruop.pdst] = model_arith(u.ruop, u.vxsat);
+      push_uop(u);
+    end
+    instr_count++;
+  endfunction
+
+  // A compare or carry-out instruction: one micro-op per source register, each
+  // merging its flags into a new register that the next one reads as old vd.
+  // Only the last link is mapped.
+  function automatic void gen_compare(op_e op, sew_e sew, int lmul_log, int vl, int vstart,
+                                      logic vm, logic use_scalar, logic [XLEN-1:0] scalar, int vd,
+                                      int vs1, int vs2);
+    int unsigned emul = (lmul_log > 0) ? (1 << lmul_log) : 1;
+    int unsigned per_reg = VLENB / sew_bytes(sew);
+    logic [PREG_W-1:0] map_before[ARCH_REGS] = arch_map;
+    logic [PREG_W-1:0] link = arch_map[vd];
+    for (int unsigned k = 0; k < emul; k++) begin
+      tb_uop_t u = new_uop(op, UNIT_ALU, KIND_ARITH);
+      u.ruop.uop.first = (k == 0);
+      u.ruop.uop.last = (k == emul - 1);
+      u.ruop.uop.index = UOP_IDX_W'(k);
+      u.ruop.uop.dst_valid = 1'b1;
+      u.ruop.uop.dst_chain = (k != emul - 1);
+      u.ruop.uop.dst = AREG_W'(vd);
+      u.ruop.uop.src1_valid = !use_scalar;
+      u.ruop.uop.src1 = AREG_W'(vs1 + k);
+      u.ruop.uop.src2_valid = 1'b1;
+      u.ruop.uop.src2 = AREG_W'(vs2 + k);
+      u.ruop.uop.mask_valid = !vm;
+      u.ruop.uop.old_valid = 1'b1;
+      u.ruop.uop.sew = sew;
+      u.ruop.uop.dst_eew = SEW_8;
+      u.ruop.uop.vl = VL_W'(vl);
+      u.ruop.uop.vstart = VL_W'(vstart);
+      u.ruop.uop.elem_base = VL_W'(k * per_reg);
+      u.ruop.uop.use_scalar = use_scalar;
+      u.ruop.uop.scalar = scalar;
+      u.ruop.psrc1 = map_before[vs1+k];
+      u.ruop.psrc2 = map_before[vs2+k];
+      u.ruop.pold = link;
+      u.ruop.pmask = map_before[0];
+      u.ruop.pdst = allocate();
+      // A link frees the one before it, and the last link frees the old vd.
+      u.ruop.prelease = link;
+      u.ruop.release_valid = (k != 0);
+      link = u.ruop.pdst;
+      if (k == emul - 1) begin
+        u.maps = 1'b1;
+        u.arch_dst = vd;
+        u.prev_map = arch_map[vd];
+        u.link_release = (k != 0);
+        u.ruop.prelease = arch_map[vd];
+        u.ruop.release_valid = 1'b1;
+        arch_map[vd] = u.ruop.pdst;
+      end else begin
+        u.chain = 1'b1;
+      end
       model_reg[u.ruop.pdst] = model_arith(u.ruop, u.vxsat);
       push_uop(u);
     end
@@ -641,6 +770,19 @@ module kok_exec_tb;
 
   localparam op_e DIV_OPS[4] = '{OP_DIVU, OP_DIV, OP_REMU, OP_REM};
 
+  localparam op_e COMPARE_OPS[10] = '{
+      OP_MSEQ,
+      OP_MSNE,
+      OP_MSLTU,
+      OP_MSLT,
+      OP_MSLEU,
+      OP_MSLE,
+      OP_MSGTU,
+      OP_MSGT,
+      OP_MADC,
+      OP_MSBC
+  };
+
   function automatic logic gen_random();
     int unsigned pick = $urandom % 100;
     sew_e sew = sew_e'($urandom % 4);
@@ -684,8 +826,11 @@ module kok_exec_tb;
     end else if (pick < 75) begin
       op   = FIXED_OPS[$urandom%10];
       unit = UNIT_FXP;
-    end else if (pick < 88) begin
+    end else if (pick < 80) begin
       op   = ALU_OPS[$urandom%12];
+      unit = UNIT_ALU;
+    end else if (pick < 88) begin
+      op   = COMPARE_OPS[$urandom%10];
       unit = UNIT_ALU;
     end else if (pick < 98 || !divides) begin
       op   = MUL_OPS[$urandom%9];
@@ -729,6 +874,12 @@ module kok_exec_tb;
     vs1 = int'(rand_range(0, 31 / emul)) * emul;
     vs2 = int'(rand_range(0, 31 / emul)) * emul;
     if ($urandom % 4 == 0) vs2 = vd;
+    if (mask_result_op(op)) begin
+      do vd = int'($urandom % 32); while (!vm && vd == 0);
+      gen_compare(op, sew, lmul_log, vl, vstart, vm, use_scalar, scalar, vd, vs1, vs2);
+      last_vd = vd;
+      return 1'b1;
+    end
     gen_arith(op, unit, sew, lmul_log, vl, vstart, vm, use_scalar, scalar, vd, vs1, vs2);
     last_vd = vd;
     return 1'b1;
@@ -917,6 +1068,7 @@ module kok_exec_tb;
       ctrl.commit_valid[slots]   = 1'b1;
       ctrl.commit_rob_idx[slots] = head.ruop.rob_idx;
       if (head.ruop.release_valid) release_list.push_back(head.ruop.prelease);
+      if (head.link_release) release_list.push_back(head.ruop.pold);
       void'(rob_q.pop_front());
       slots++;
     end
@@ -935,6 +1087,7 @@ module kok_exec_tb;
         arch_map[gen_q[i].arch_dst] = gen_q[i].prev_map;
         release_list.push_back(gen_q[i].ruop.pdst);
       end
+      if (gen_q[i].chain) release_list.push_back(gen_q[i].ruop.pdst);
     end
     for (int i = mem_q.size() - 1; i >= 0; i--) begin
       foreach (rob_q[j])
@@ -947,6 +1100,17 @@ module kok_exec_tb;
       if (rob_q[i].maps) begin
         arch_map[rob_q[i].arch_dst] = rob_q[i].prev_map;
         release_list.push_back(rob_q[i].ruop.pdst);
+      end
+      if (rob_q[i].chain) release_list.push_back(rob_q[i].ruop.pdst);
+    end
+    // A squashed link whose predecessor committed frees that predecessor.
+    foreach (rob_q[i]) begin
+      if (rob_q[i].ruop.uop.dst_valid && mask_result_op(
+              rob_q[i].ruop.uop.op
+          ) && !rob_q[i].ruop.uop.first) begin
+        logic squashed_before = 1'b0;
+        foreach (rob_q[j]) if (rob_q[j].ruop.pdst == rob_q[i].ruop.pold) squashed_before = 1'b1;
+        if (!squashed_before) release_list.push_back(rob_q[i].ruop.pold);
       end
     end
     if (rob_q.size() != 0) rob_tail = rob_q[0].ruop.rob_idx;
@@ -1455,6 +1619,11 @@ module kok_exec_tb;
         if (g_lane[l].u_lane.mac_wr_valid) begin
           check_write(l, "multiply", g_lane[l].u_lane.mac_wr_preg, g_lane[l].u_lane.mac_wr_beat,
                       g_lane[l].u_lane.mac_wr_data);
+        end
+        if (g_lane[l].u_lane.pack_wr_valid[PIPE_ALU]) begin
+          check_write(l, "mask result", g_lane[l].u_lane.pack_wr_preg[PIPE_ALU],
+                      g_lane[l].u_lane.pack_wr_beat[PIPE_ALU],
+                      g_lane[l].u_lane.pack_wr_data[PIPE_ALU]);
         end
         if (g_lane[l].u_lane.div_wr_valid) begin
           check_write(l, "divide", g_lane[l].u_lane.div_wr_preg, g_lane[l].u_lane.div_wr_beat,
