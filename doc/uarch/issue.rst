@@ -234,6 +234,35 @@ lane through its registered bank and port select, with no further register, so
 the read latency stays two cycles. Port writes never meet a pipe write,
 because pipes reserve writes at least four cycles ahead.
 
+Interface timing
+----------------
+
+No path crosses three units in one cycle. The signals that leave the
+execution cluster are driven as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driven by
+   * - lane commands (``kok_lane_if``), ``mem_uop``, ``arith_done``,
+       ``xlu_done``, ``vrf.rd_data_valid``, ``mem_uop.written``
+     - flops
+   * - ``vrf.rd_data``
+     - bank outputs through the lane's registered bank and port select
+   * - ``issue_in.queue_ready``
+     - queue flags and ``ctrl.squash``, one gate
+   * - ``vrf.rd_ready``, ``vrf.wr_ready``
+     - registered per-bank flags, selected by the bank of the request
+   * - ``preg.issue_busy``
+     - OR of decoded register numbers held in flops
+
+Two entries are exceptions to the rule of one short level after a flop. The
+port ready flags are selected by the load-store unit's own request in the same
+cycle, because a request to a busy bank must be refused in the cycle it is
+made. ``preg.issue_busy`` is a wide OR of flop contents, because registering it
+would let rename free a register in the cycle after a reader was queued.
+
 Reset
 -----
 
@@ -274,9 +303,10 @@ v0 written just before masked micro-ops read it. One in three memory micro-ops
 and one in two cross-lane micro-ops carries a source group of one to eight
 registers, which the load-store side holds until the micro-op is done. The random mix also holds the
 fixed-point ops with every ``vxrm``, the multiply and multiply-add ops,
-divides (with zero divisors), ``vadc``, ``vsbc``, ``vid``, ``vmv.s.x`` and the
-mask logical ops. Every write of the multiply and divide pipes is checked as it
-is written. Each run has five parts, each counted as one test: the chaining
+divides (with zero divisors), ``vadc``, ``vsbc``, ``vid``, ``vmv.s.x``, the
+mask logical ops, and compares and carry-outs at every LMUL as renamed mask
+chains. Every write of the multiply and divide pipes and of mask results is
+checked as it is written. Each run has five parts, each counted as one test: the chaining
 pair from reset, a phase that keeps every pipe busy (below), random traffic at
 full rate, random traffic with backpressure and squashes, and a reset in the
 middle of traffic followed by more traffic.
