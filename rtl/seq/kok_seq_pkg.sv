@@ -86,6 +86,16 @@ package kok_seq_pkg;
       OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
       OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV, OP_MV_X_S:
       return 1'b1;
+      OP_ADC, OP_SBC, OP_MADC, OP_MSBC, OP_ID, OP_MV_S_X,
+      OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU, OP_MSGT,
+      OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR:
+      return 1'b1;
+      OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB,
+      OP_SSRL, OP_SSRA:
+      return 1'b1;
+      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL,
+      OP_DIVU, OP_DIV, OP_REMU, OP_REM:
+      return 1'b1;
       OP_LOAD, OP_STORE: return mop == MOP_UNIT && umop == UMOP_NORMAL && fields == 3'd0;
       default: return 1'b0;
     endcase
