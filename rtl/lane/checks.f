@@ -1,2 +1,3 @@
 rtl/lane/kok_lane_check.sv
 rtl/lane/kok_lane_div_check.sv
+rtl/lane/kok_lane_mac_check.sv
