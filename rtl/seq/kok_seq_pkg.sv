@@ -93,16 +93,16 @@ package kok_seq_pkg;
   localparam logic ENABLE_INT_BASIC = 1'b1;  // add, sub, logic, shifts, min, max, merge, vmv.v
   localparam logic ENABLE_SCALAR_READ = 1'b1;  // vmv.x.s
   localparam logic ENABLE_UNIT_STRIDE = 1'b1;  // vle, vse with one field
-  localparam logic ENABLE_CARRY = 1'b0;  // vadc, vsbc, vmadc, vmsbc
-  localparam logic ENABLE_COMPARE = 1'b0;  // vms*
-  localparam logic ENABLE_WIDEN_NARROW = 1'b0;  // vwadd*, vwsub*, vnsrl, vnsra
+  localparam logic ENABLE_CARRY = 1'b1;  // vadc, vsbc, vmadc, vmsbc
+  localparam logic ENABLE_COMPARE = 1'b1;  // vms*
+  localparam logic ENABLE_WIDEN_NARROW = 1'b0;  // every widening and narrowing form
   localparam logic ENABLE_EXTEND = 1'b0;  // vzext, vsext
-  localparam logic ENABLE_FIXED_POINT = 1'b0;  // saturating, averaging, scaling, clips
-  localparam logic ENABLE_MULTIPLY = 1'b0;  // vmul*, multiply-add, vsmul, widening forms
-  localparam logic ENABLE_DIVIDE = 1'b0;  // vdiv*, vrem*
-  localparam logic ENABLE_MASK_LOGIC = 1'b0;  // vmand and the other mask logical ops
-  localparam logic ENABLE_SCALAR_WRITE = 1'b0;  // vmv.s.x
-  localparam logic ENABLE_INDEX_ID = 1'b0;  // vid
+  localparam logic ENABLE_FIXED_POINT = 1'b1;  // saturating, averaging, scaling shifts
+  localparam logic ENABLE_MULTIPLY = 1'b1;  // vmul*, multiply-add, vsmul
+  localparam logic ENABLE_DIVIDE = 1'b1;  // vdiv*, vrem*
+  localparam logic ENABLE_MASK_LOGIC = 1'b1;  // vmand and the other mask logical ops
+  localparam logic ENABLE_SCALAR_WRITE = 1'b1;  // vmv.s.x
+  localparam logic ENABLE_INDEX_ID = 1'b1;  // vid
   localparam logic ENABLE_PERMUTE = 1'b0;  // vrgather, vrgatherei16, slides, vcompress
   localparam logic ENABLE_REDUCTION = 1'b0;  // vred*, vwred*
   localparam logic ENABLE_MASK_SCALAR = 1'b0;  // vcpop.m, vfirst.m
@@ -142,14 +142,14 @@ package kok_seq_pkg;
       OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU, OP_MSGT:
       return ENABLE_COMPARE;
       OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W,
-      OP_NSRL, OP_NSRA:
+      OP_NSRL, OP_NSRA, OP_NCLIPU, OP_NCLIP,
+      OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS:
       return ENABLE_WIDEN_NARROW;
       OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8: return ENABLE_EXTEND;
       OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB,
-      OP_SSRL, OP_SSRA, OP_NCLIPU, OP_NCLIP:
+      OP_SSRL, OP_SSRA:
       return ENABLE_FIXED_POINT;
-      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB,
-      OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS, OP_SMUL:
+      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL:
       return ENABLE_MULTIPLY;
       OP_DIVU, OP_DIV, OP_REMU, OP_REM: return ENABLE_DIVIDE;
       OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR:
