@@ -82,10 +82,10 @@ SYNTHESIS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTHESIS_DIR) \
   BUILD=$(BUILD) DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=2
 
-# The line data of the large build's line buffer (32 x 512) sits in the
-# two-read wrapper with byte enables, which no ASAP7 macro offers, so it is
-# synthesized as flops past the flow's limit of 4,096 bits. The limit is
-# raised for this target only until that array moves to a macro wrapper.
+# The line data now sits in the one-read wrapper, which tiles it onto
+# macros, and Yosys's memory_collect finds no other array past the flow's
+# limit of 4,096 bits. The limit stays raised for this target until a
+# synthesis of the large build confirms that.
 SYNTHESIS_MEMORY_MAX_BITS := 16384
 
 synth:
