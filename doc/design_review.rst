@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the last two tables. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -21,7 +21,7 @@ Plan review
      - ``vlseg2e64.v`` with field 1 of segment 5 on an unmapped page. Field 0 never finishes translating and blocks the fault, or undoing field 1 loses segments 0 to 4.
      - Deadlock, data corruption
      - Faults are handled per instruction. Every micro-op completes up to its own limit and commits, and none is undone.
-     - Not yet covered: segment accesses are not built.
+     - ``unit-rename_rob`` test segment_fof and ``unit-seq`` test segment_shapes cover the reorder buffer and sequencer side. Segment accesses are not built in the load-store unit, so the top-level ``segment`` program is known failing
    * - 2
      - A gather element joins an MSHR that was sent before an older scatter to the same line was acknowledged, and returns the value from before the scatter.
      - Data corruption
@@ -31,7 +31,7 @@ Plan review
      - A divide's destination is released by a younger register move before the divide writes it, reallocated, and then overwritten by the late divide.
      - Data corruption
      - A released register returns to the free list only after its producer has written it or was squashed.
-     - ``unit-rename_rob`` random test with random busy bits, and the issue checker assertion ``a_not_ready_early`` in every top-level random program
+     - ``unit-rename_rob`` random test with random busy bits, the issue checker assertions ``a_not_ready_early`` and ``a_div_busy_to_write`` with random divides and squashes in ``unit-exec``. The top-level ``reg_reuse`` program also needs whole-register moves, which are not built
    * - 4
      - ``vredsum.vs v9,v8,v1`` at LMUL 8 reads its own partial sum as source v9.
      - Data corruption
@@ -41,27 +41,27 @@ Plan review
      - ``vsadd.vv`` that saturates reports ``vxsat`` clear, because the response left at rename.
      - Wrong architectural state
      - Operations that can set ``vxsat`` commit after they execute.
-     - Not yet covered: fixed-point operations are not built.
+     - ``unit-exec`` checks every vxsat report against its model and that none comes before execution or after a squash, ``unit-seq`` test arith_decode checks that every op that can set vxsat, ``vsmul`` included, commits after execution
    * - 6
      - Two dependent LMUL 8 ``vadd.vv`` on one pipe in one beat phase write their last group at cycle 27, past the 26-cycle target.
      - Target
      - The ALU and fixed-point pipes form two integer pipes in opposite beat phases, and micro-ops alternate between them.
-     - ``unit-exec`` measures the pair at 21 cycles in the cluster. The top-level measurement is not written yet
+     - ``unit-exec`` measures the pair at 22 cycles in the cluster, and the top-level ``chaining`` program at 24 cycles from the first dispatch to idle on both builds
    * - 7
      - Generating one line per cycle caps axpy at 67% of the read bound.
      - Target
      - Unit-stride generates two lines per cycle on the large build, and the store filter holds 48 lines.
-     - Not yet covered: the axpy benchmark needs the multiply-accumulate pipe, which is not built.
+     - ``unit-vlsu`` tests unit_stride_load_rate and unit_stride_store_rate (one line per cycle each on the large build). The top-level ``axpy`` figure is in the README
    * - 8
      - With 40 physical registers the small build stalls axpy at about 64% for want of registers.
      - Target
      - Load merge copies are made on entry to the load-store unit, the small build has 48 registers, and its axpy kernel is software-pipelined.
-     - Not yet covered: as row 7.
+     - Top-level ``axpy`` on the small build, whose figure is in the README
    * - 9
      - The small gather target of 0.28 elements per cycle exceeds the bus bound of 0.25.
      - Target
      - The small target is 0.85 of the bus bound, 0.21 elements per cycle.
-     - Not yet covered: gathers are not built.
+     - Top-level ``gather_rate``, region 20
    * - 10
      - Pins made visible to victim choice in the same cycle chain a 32-entry CAM into a masked LRU pick, about 2.5 ns.
      - Clock
@@ -71,7 +71,7 @@ Plan review
      - ``vsseg3e8.v`` at vl 32 on the small build needs 96 store queue entries against 64, and nothing drains.
      - Deadlock
      - Store micro-ops are element ranges that fit half the queue, and they commit and drain range by range.
-     - Not yet covered: segment accesses are not built.
+     - ``unit-seq`` test segment_store_sweep and the sequencer assertion ``a_store_range_fits``. Segment stores are not built in the load-store unit
    * - 12
      - A fill with SLVERR allocates garbage, and a refused scatter leaves its data in the buffer.
      - Data corruption
@@ -81,7 +81,7 @@ Plan review
      - ``vs8r.v`` after a ``vsetvli`` that set ``vill`` traps, which RVV forbids.
      - Requirement
      - Whole-register loads, stores and moves ignore ``vill`` and use evl.
-     - Not yet covered: whole-register moves, loads and stores are not built, so they trap as unimplemented
+     - ``unit-seq`` test whole_mask_fault_first (decode) and top-level ``whole_reg`` (``vs8r.v`` and ``vl8re64.v`` with ``vill`` set). Whole-register moves are not built
    * - 14
      - A scalar store to a hash bucket followed by a gather that hits the old line returns stale data.
      - Data corruption
@@ -91,20 +91,12 @@ Plan review
      - With 4 KiB pages a 1 MB gather misses the 16-entry micro-TLB about 94% of the time.
      - Minor
      - The benchmark maps its data with 2 MiB pages and reports the 4 KiB figure for information.
-     - Not yet covered: gathers are not built.
+     - Top-level ``gather_rate``, region 21 reports the 4 KiB figure for information
    * - 16
      - ALU, fixed-point, multiply-accumulate, load write-back and store data together need every bank port.
      - Minor
      - None needed for a target. The issue unit delays a micro-op by a cycle on a bank conflict.
-     - Not yet covered: the multiply-accumulate pipe is not built.
-
-Second reading
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 34 12 30 20
-
+     - ``unit-exec`` every-pipe-busy phase (5 cycles on the small build and 8 on the large build with every pipe issuing)
    * - #
      - Failing case
      - Severity
@@ -138,5 +130,115 @@ Second reading
    * - 22
      - A table gathered twice leaves every line temporal, so each new fill replaces the same least recently used line and a new hot table never becomes resident.
      - Target
-     - Planned: a line that is not hit during a fixed number of fills loses its temporal bit, and the hot-table target is also measured from a buffer full of old temporal lines.
-     - Not yet covered: the aging rule is not built
+     - A line that sees twice as many allocations as the buffer has lines without a hit loses its temporal bit, and the hot-table target is also measured from a buffer full of old temporal lines.
+     - ``unit-lbuf`` tests aging and hot_table_aged, top-level ``hot_table`` region 23
+
+Code review of the main path
+----------------------------
+
+A code review of the landed main path found the cases below in the RTL and the testbench. Each fix came with a test that fails on the design before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - ``vluxei64.v`` at SEW 8 and LMUL 1 reads eight index registers, but the micro-op names one, so a released index register can be reallocated and overwritten while the gather still reads it. Slides, gathers and compress read a whole source group the same way.
+     - Data corruption
+     - Every micro-op carries a source group of up to eight registers, looked up in the map as it stood before the instruction. Readiness, busy reporting and deferred release cover every register of the group.
+     - ``unit-seq`` tests group_gather_index_emul8 and group_slide_renamed_source, ``unit-exec`` group readiness
+   * - 24
+     - A load that waits for a 40-cycle write of line A holds back every later load, hits and bypass loads to other lines included.
+     - Target
+     - A four-entry wait buffer takes waiting loads aside. A load waiting on a write wakes on the last B of its line, and one waiting for a read ID retries oldest first.
+     - ``unit-lbuf`` test wait_aside checks the full rate cycle by cycle, and ``make model`` runs the lookup pipeline model with the wait buffer
+   * - 25
+     - An allocation and a hit in one cycle lose one trace event, so tours cannot all be classified.
+     - Observation
+     - The trace port carries four events per cycle (eviction, allocation, load hit, store hit), the peak rate.
+     - ``unit-lbuf`` test trace_stress, and every top-level run checks the traced allocations, hits and evictions against the counters
+   * - 26
+     - The scatter of a histogram pass hits its lines but leaves them nontemporal, because stores are not accesses.
+     - Target
+     - A store that hits a held line sets the touch bits of the words it writes, can set the temporal bit, counts as a hit and is traced.
+     - ``unit-lbuf`` test histogram, top-level ``histogram``
+   * - 27
+     - The load-store unit re-reads v0 for every masked micro-op, drains about two lines per four cycles and holds load data until every line of a micro-op has returned.
+     - Target
+     - v0 is read once and reused while its register is unchanged, two store images are fetched ahead so stores drain a line per cycle, and load lines are merged as they arrive.
+     - ``unit-vlsu`` tests unit_stride_load_rate and unit_stride_store_rate (one line per cycle on the large build, one beat per cycle on the small build). Write-back across micro-ops is still in order
+   * - 28
+     - The register conservation assertion was skipped in the cycle that writes a restored map, so a register lost there would not be seen.
+     - Verification gap
+     - The rename checker counts the checkpoint being written as the map in that cycle, and the assertion runs in every cycle.
+     - ``unit-rename_rob`` test restore_starved (a fault with at most one free register)
+   * - 29
+     - ``.ci/run`` took 24 minutes on eight cores and would not fit two cores with room for the remaining work.
+     - Process
+     - The test runner runs builds and tests in parallel up to the cores present, Verilator's C++ goes through ccache, and CI runs the make targets with ``-j``.
+     - The CI figures in the flow document
+   * - 30
+     - The chaining and hot-table figures were measured only in unit testbenches.
+     - Target
+     - Both are measured at the top level under ``kok_sim`` as well, the hot table also from a buffer full of old temporal lines.
+     - Top-level ``chaining`` and ``hot_table``
+
+Findings during design
+----------------------
+
+These cases were found while the units were built, by their own tests, assertions or reasoning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - ``vrgatherei16.vv`` at SEW 8 with LMUL 1 or more needs two vs1 registers per micro-op, and only one was named.
+     - Data corruption once built
+     - The second index register goes in the third source field.
+     - ``unit-seq`` test permute_groups
+   * - 32
+     - A strided EEW 8 micro-op on the large build can need 128 separate lines, more than the 64 load tags, and write-back waited for every line of the micro-op.
+     - Deadlock
+     - Load lines are merged into the register in tag order as they arrive.
+     - ``unit-vlsu`` tests strided_negative_zero_odd and random_elements
+   * - 33
+     - A store waiting to drain saw its load-order check flip back when the load tag ring wrapped past its mark, and withdrew its write.
+     - Hang or ordering error
+     - The check is kept per store once it has held.
+     - ``unit-vlsu`` test random_elements_faults, assertion ``a_store_write_stable``
+   * - 34
+     - With the reorder buffer's commit count registered at the store queue, a commit in the squash cycle would land after the squash.
+     - Lost store
+     - The reorder buffer never commits in a squash cycle.
+     - Assertion ``a_no_commit_with_squash`` in every top-level trap run
+   * - 35
+     - A 64-bit add and its rounding increment in one stage of the fixed-point unit do not fit 2.2 ns.
+     - Clock
+     - The rounding increment and saturation select move to the W half, in front of the merge, so the pipe keeps four stages.
+     - ``unit-lanedp`` for function. The timing is not yet shown by ``make synth``
+   * - 36
+     - ``vasub`` in round-to-nearest-up with an odd vs2 and even vs1 needs the low carry and the rounding bit at once, so one carry-in came out one too low.
+     - Data corruption
+     - The rounding bit is added in the W half.
+     - ``unit-lanedp`` (a deliberate test bug on a copy is caught)
+   * - 37
+     - ``vnclipu`` of 0x01FF by 1 in round-to-nearest-up rounds past 0xFF and wrapped to 0x00 without setting vxsat.
+     - Data corruption
+     - A value at the top of the range that rounds up saturates.
+     - ``unit-lanedp`` (a deliberate test bug on a copy is caught)
+   * - 38
+     - ``vdiv`` of -5 by 0 through a magnitude divider and a sign fix gives +1, where RVV requires -1.
+     - Data corruption
+     - The quotient is forced to all ones for a zero divisor.
+     - ``unit-lanedp`` (a deliberate test bug on a copy is caught)
