@@ -29,7 +29,7 @@ TEST_BEGIN
   vse32.v v10, (s2)
   addi s2, s2, 256
   vlseg2e32.v v6, (a0)
-  vmacc.vv v6, v2, v4
+  vwmaccu.vv v8, v2, v4
   vdivu.vv v6, v2, v4
   vsaddu.vv v6, v2, v4
   vwadd.vv v8, v2, v4
