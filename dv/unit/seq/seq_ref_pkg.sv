@@ -51,8 +51,6 @@ package seq_ref_pkg;
     logic [1:0]      vxrm;
   } dispatch_t;
 
-  localparam int VLENB_REF = VLEN / 8;
-
   // OPCODE TABLE
   // OPI entries by funct6 with their forms (vv, vx, vi).
   function automatic entry_t opi_entry(int f6, int form);
@@ -423,7 +421,7 @@ package seq_ref_pkg;
 
   function automatic string uop_text(uop_t u);
     return $sformatf(
-        "%s unit %0d idx %0d f%0d l%0d dst %0d:%0d s1 %0d:%0d s2 %0d:%0d s3 %0d:%0d old %0d mask %0d vl %0d vstart %0d base %0d scalar %h ill %0d",
+        "%s unit %0d idx %0d f%0d l%0d dst %0d:%0d s1 %0d:%0d s2 %0d:%0d s3 %0d:%0d old %0d mask %0d group %0d:%0d+%0d sew %0d lmul %0d eew %0d/%0d vl %0d vstart %0d base %0d scalar %h scalar2 %h mop %0d umop %0d nf %0d field %0d ta %0d ma %0d xrm %0d chain %0d use %0d st %0d resp %0d ec %0d ill %0d",
         u.op.name(),
         u.unit,
         u.index,
@@ -439,57 +437,201 @@ package seq_ref_pkg;
         u.src3,
         u.old_valid,
         u.mask_valid,
+        u.group_valid,
+        u.group_base,
+        u.group_count,
+        u.sew,
+        u.lmul,
+        u.dst_eew,
+        u.src_eew,
         u.vl,
         u.vstart,
         u.elem_base,
         u.scalar,
+        u.scalar2,
+        u.mop,
+        u.umop,
+        u.fields,
+        u.field,
+        u.vta,
+        u.vma,
+        u.vxrm,
+        u.dst_chain,
+        u.use_scalar,
+        u.store,
+        u.resp_kind,
+        u.exec_commit,
         u.illegal
     );
   endfunction
 
+  function automatic sew_e eew_code(int eew);
+    return (eew == 8) ? SEW_8 : (eew == 16) ? SEW_16 : (eew == 32) ? SEW_32 : SEW_64;
+  endfunction
+
+  // log2 of the registers of a group, zero when fractional
+  function automatic int log2_regs(int mul8);
+    return (mul8 <= 8) ? 0 : $clog2(mul8 / 8);
+  endfunction
+
+  function automatic bit ref_implemented(dispatch_t in);
+    bit whole = in.insn[27:26] == 2'd0 && in.insn[24:20] == 5'h08;
+    if (is_mem(in)) return in.insn[31:29] == 3'd0 || whole;  // nf of a whole-register access counts registers
+    return arith_op(arith_entry(in).name, in.insn[25]) != OP_ILLEGAL;
+  endfunction
+
+  typedef enum int {
+    ACCESS_UNIT,
+    ACCESS_FAULT_FIRST,
+    ACCESS_STRIDED,
+    ACCESS_INDEX_UNORDERED,
+    ACCESS_INDEX_ORDERED,
+    ACCESS_WHOLE,
+    ACCESS_WHOLE_VILL,
+    ACCESS_MASK,
+    ACCESS_CLASSES
+  } access_e;
+
+  function automatic access_e access_class(dispatch_t in);
+    case (in.insn[27:26])
+      2'd1: return ACCESS_INDEX_UNORDERED;
+      2'd2: return ACCESS_STRIDED;
+      2'd3: return ACCESS_INDEX_ORDERED;
+      default: begin
+        case (in.insn[24:20])
+          5'h08: return in.vill ? ACCESS_WHOLE_VILL : ACCESS_WHOLE;
+          5'h0b: return ACCESS_MASK;
+          5'h10: return ACCESS_FAULT_FIRST;
+          default: return ACCESS_UNIT;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // MEMORY MICRO-OPS
+  // Called only for legal accesses with one field.
+  function automatic void memory_uops(dispatch_t in, ref uop_t list[$]);
+    uop_t u;
+    bit store = in.insn[6:0] == 7'b0100111;
+    int mop = in.insn[27:26];
+    int lumop = in.insn[24:20];
+    bit vm = in.insn[25];
+    int d = in.insn[11:7];
+    int s2 = in.insn[24:20];
+    int sew = sew_bits(in.vtype);
+    int lmul = lmul8_of(in.vtype);
+    bit indexed = mop inside {1, 3};
+    bit whole = mop == 0 && lumop == 8;
+    bit mask_access = mop == 0 && lumop == 11;
+    bit fault_first = mop == 0 && lumop == 16;
+    int registers = in.insn[31:29] + 1;
+    int width_eew;
+    int data_eew;
+    int data_mul;
+    int index_mul;
+    int count;
+    int per_reg;
+    int evl;
+    int index_shift;
+
+    case (in.insn[14:12])
+      0: width_eew = 8;
+      5: width_eew = 16;
+      6: width_eew = 32;
+      default: width_eew = 64;
+    endcase
+
+    // data and index groups
+    data_eew  = indexed ? sew : width_eew;
+    data_mul  = indexed ? lmul : width_eew * lmul / sew;
+    index_mul = width_eew * lmul / sew;
+    if (whole) data_mul = registers * 8;
+    if (mask_access) data_mul = 8;
+    count   = regs_of(data_mul);
+    per_reg = VLEN / data_eew;
+    evl     = in.vl;
+    if (whole) evl = registers * per_reg;
+    if (mask_access) evl = (in.vl + 7) / 8;
+    index_shift = log2_regs(index_mul) - log2_regs(data_mul);
+
+    for (int k = 0; k < count; k++) begin
+      u = '0;
+      u.op = store ? OP_STORE : OP_LOAD;
+      u.unit = UNIT_MEM;
+      u.first = k == 0;
+      u.last = k == count - 1;
+      u.index = UOP_IDX_W'(k);
+      u.sew = whole ? eew_code(data_eew) : sew_e'(in.vtype[4:3]);
+      u.lmul = whole ? lmul_e'($clog2(registers)) : lmul_e'(in.vtype[2:0]);
+      // A vtype that RVV would have replaced by vill carries no agnostic bits.
+      u.vta = vtype_usable(in.vtype, in.vill) && in.vtype[6];
+      u.vma = vtype_usable(in.vtype, in.vill) && in.vtype[7];
+      u.dst_eew = eew_code(data_eew);
+      u.src_eew = eew_code(indexed ? width_eew : data_eew);
+      u.vl = VL_W'(evl);
+      u.vstart = VL_W'(in.vstart);
+      u.elem_base = VL_W'(k * per_reg);
+      u.vxrm = vxrm_e'(in.vxrm);
+      u.mask_valid = !vm;
+      u.use_scalar = 1;
+      u.scalar = in.rs1;
+      if (mop == 2) u.scalar2 = in.rs2;
+      u.store = store;
+      u.mop = mop_e'(mop);
+      if (whole) u.umop = UMOP_WHOLE;
+      if (mask_access) u.umop = UMOP_MASK;
+      if (fault_first) u.umop = UMOP_FOF;
+      u.resp_kind = RESP_DONE;
+
+      // index registers of the elements of data register k
+      if (indexed) begin
+        u.src1_valid = 1;
+        u.group_valid = 1;
+        if (index_shift > 0) begin
+          u.group_base  = AREG_W'(s2 + (k << index_shift));
+          u.group_count = (UOP_IDX_W + 1)'(1 << index_shift);
+        end else begin
+          u.group_base  = AREG_W'(s2 + (k >> -index_shift));
+          u.group_count = 1;
+        end
+        u.src1 = u.group_base;
+      end
+
+      if (store) begin
+        u.src3_valid = 1;
+        u.src3 = AREG_W'(d + k);
+      end else begin
+        u.dst_valid = 1;
+        u.dst = AREG_W'(d + k);
+        u.old_valid = !vm || mask_access || data_mul < 8 || in.vstart > k * per_reg ||
+            evl < (k + 1) * per_reg;
+      end
+      list.push_back(u);
+    end
+  endfunction
+
   // Fills the micro-ops of one dispatched instruction.
   function automatic void expect_uops(dispatch_t in, ref uop_t list[$]);
-    entry_t e;
     uop_t u;
     int count;
-    int eew;
     int per_reg;
     bit vm = in.insn[25];
     int funct3 = in.insn[14:12];
     int s1 = in.insn[19:15];
-    bit mem = is_mem(in);
-    bit store = in.insn[6:0] == 7'b0100111;
-    bit implemented;
-    op_e op;
+    op_e op = arith_op(arith_entry(in).name, vm);
 
     list.delete();
-    e  = arith_entry(in);
-    op = arith_op(e.name, vm);
-    if (mem) begin
-      // every access but segments, whose nf counts fields
-      implemented = in.insn[31:29] == 3'd0 || (in.insn[27:26] == 2'd0 && in.insn[24:20] == 5'h08);
-    end else begin
-      implemented = op != OP_ILLEGAL;
-    end
-    if (!implemented || !ref_legal(in)) begin
+    if (!ref_implemented(in) || !ref_legal(in)) begin
       list.push_back(illegal_uop(in));
       return;
     end
-
-    if (mem) begin
-      case (funct3)
-        0: eew = 8;
-        5: eew = 16;
-        6: eew = 32;
-        default: eew = 64;
-      endcase
-      count = regs_of(eew * lmul8_of(in.vtype) / sew_bits(in.vtype));
-    end else begin
-      eew   = sew_bits(in.vtype);
-      count = (op == OP_MV_X_S) ? 1 : regs_of(lmul8_of(in.vtype));
+    if (is_mem(in)) begin
+      memory_uops(in, list);
+      return;
     end
-    per_reg = VLENB_REF * 8 / eew;
 
+    count   = (op == OP_MV_X_S) ? 1 : regs_of(lmul8_of(in.vtype));
+    per_reg = VLEN / sew_bits(in.vtype);
     for (int k = 0; k < count; k++) begin
       u = '0;
       u.first = k == 0;
@@ -499,30 +641,14 @@ package seq_ref_pkg;
       u.lmul = lmul_e'(in.vtype[2:0]);
       u.vta = in.vtype[6];
       u.vma = in.vtype[7];
-      u.dst_eew = (eew == 8) ? SEW_8 : (eew == 16) ? SEW_16 : (eew == 32) ? SEW_32 : SEW_64;
+      u.dst_eew = sew_e'(in.vtype[4:3]);
       u.src_eew = u.dst_eew;
       u.vl = VL_W'(in.vl);
       u.vstart = VL_W'(in.vstart);
       u.vxrm = vxrm_e'(in.vxrm);
       u.mask_valid = !vm;
       u.resp_kind = RESP_DONE;
-      if (mem) begin
-        u.op = store ? OP_STORE : OP_LOAD;
-        u.unit = UNIT_MEM;
-        u.store = store;
-        u.use_scalar = 1;
-        u.scalar = in.rs1;
-        u.elem_base = VL_W'(k * per_reg);
-        if (store) begin
-          u.src3_valid = 1;
-          u.src3 = AREG_W'(in.insn[11:7] + k);
-        end else begin
-          u.dst_valid = 1;
-          u.dst = AREG_W'(in.insn[11:7] + k);
-          u.old_valid = !vm || eew * lmul8_of(in.vtype) < 8 * sew_bits(in.vtype) ||
-              in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
-        end
-      end else if (op == OP_MV_X_S) begin
+      if (op == OP_MV_X_S) begin
         u.op = op;
         u.unit = UNIT_XLU;
         u.src2_valid = 1;

@@ -91,18 +91,60 @@ package seq_stim_pkg;
     return {6'(f6), vm, pick_reg(group), pick_reg(group), 3'(f3), pick_reg(group), 7'b1010111};
   endfunction
 
-  function automatic logic [31:0] unit_stride(logic [7:0] vtype);
+  // IMPLEMENTED MEMORY ACCESSES
+  // Every enabled access class with one field, registers mostly aligned to their groups.
+  function automatic logic [31:0] implemented_memory(logic [7:0] vtype);
     int widths[4] = '{0, 5, 6, 7};
+    int register_counts[4] = '{1, 2, 4, 8};
+    int width = widths[$urandom_range(3)];
+    int eew = (width == 0) ? 8 : 8 << (width - 4);
+    int sew = sew_bits(vtype);
+    int lmul = (lmul8_of(vtype) == 0) ? 8 : lmul8_of(vtype);
     logic store = 1'($urandom_range(1));
+    logic vm = 1'($urandom_range(1));
+    logic [1:0] mop = 2'd0;
+    logic [4:0] selector = 5'd0;  // lumop, sumop, rs2 or vs2
+    int nf = 0;
+    int data_regs = regs_of(eew * lmul / sew);
+
+    case ($urandom_range(6))
+      0: ;
+      1: begin
+        store = 1'b0;
+        selector = 5'h10;
+      end
+      2: begin
+        mop = 2'd2;
+        selector = 5'($urandom_range(31));
+      end
+      3, 4: begin
+        mop = chance(50) ? 2'd1 : 2'd3;
+        selector = pick_reg(regs_of(eew * lmul / sew));
+        data_regs = regs_of(lmul);
+      end
+      5: begin
+        selector = 5'h08;
+        vm = 1'b1;
+        data_regs = register_counts[$urandom_range(3)];
+        nf = data_regs - 1;
+        if (store) width = 0;
+      end
+      default: begin
+        selector = 5'h0b;
+        vm = 1'b1;
+        width = 0;
+        data_regs = 1;
+      end
+    endcase
     return {
-      3'd0,
+      3'(nf),
       1'b0,
-      2'b00,
-      1'($urandom_range(1)),
-      5'd0,
+      mop,
+      vm,
+      selector,
       5'($urandom_range(31)),
-      3'(widths[$urandom_range(3)]),
-      pick_reg(chance(50) ? 8 : 2),
+      3'(width),
+      pick_reg(data_regs > 8 ? 8 : data_regs),
       store ? 7'b0100111 : 7'b0000111
     };
   endfunction
@@ -154,7 +196,14 @@ package seq_stim_pkg;
     d.rs1 = {$urandom, $urandom};
     d.rs2 = {$urandom, $urandom};
     if (chance(implemented_percent)) begin
-      d.insn = chance(70) ? implemented_arith(d.vtype) : unit_stride(d.vtype);
+      d.insn = chance(70) ? implemented_arith(d.vtype) : implemented_memory(d.vtype);
+      // whole-register accesses ignore vtype and vl
+      if (d.insn[27:26] == 2'd0 && d.insn[24:20] == 5'h08 && chance(30)) begin
+        d.vill = 1;
+        d.vtype = 8'h00;
+        d.vl = $urandom_range(VLEN);
+        d.vstart = chance(50) ? 0 : $urandom_range(VLEN);
+      end
     end else begin
       case ($urandom_range(
           9

@@ -52,6 +52,7 @@ module tb_seq;
   int        illegal_uops;
   int        discarded;
   int        squashes;
+  int        legal_accesses[ACCESS_CLASSES];  // per class, checked micro-op by micro-op
 
   // knobs of the current phase
   int        valid_percent;
@@ -132,6 +133,7 @@ module tb_seq;
         expect_uops(stim, list);
         foreach (list[i]) expected.push_back(list[i]);
         if (list[0].illegal) dropping = 1'b1;
+        else if (is_mem(stim)) legal_accesses[access_class(stim)]++;
         accepted_insns++;
       end
     end
@@ -250,16 +252,39 @@ module tb_seq;
     squashes = 0;
   endtask
 
+  // Every access class must have been decoded as legal often enough, or its
+  // micro-ops went unchecked by the random test.
+  task automatic access_classes();
+    string counts = "";
+    int missing = 0;
+    for (int i = 0; i < ACCESS_CLASSES; i++) begin
+      counts = {counts, $sformatf(" %s %0d", access_e'(i), legal_accesses[i])};
+      if (legal_accesses[i] < 10) missing++;
+    end
+    if (missing == 0) begin
+      passed++;
+      $display("PASS access_classes (%s )", counts);
+    end else begin
+      failed++;
+      $display("FAIL access_classes (%s )", counts);
+    end
+  endtask
+
   // DIRECTED SWEEP
   // Every SEW and LMUL, vl from 0 to VLMAX and past it, a few vstart values.
   task automatic fill_sweep();
-    logic [31:0] ops[4];
+    logic [31:0] ops[9];
     int lmul_codes[7] = '{0, 1, 2, 3, 5, 6, 7};
     dispatch_t d;
     ops[0] = {6'h00, 1'b1, 5'd16, 5'd8, 3'b000, 5'd24, 7'b1010111};  // vadd.vv v24, v16, v8
     ops[1] = {6'h17, 1'b0, 5'd8, 5'd3, 3'b011, 5'd16, 7'b1010111};  // vmerge.vim v16, v8, 3
     ops[2] = {3'd0, 1'b0, 2'b00, 1'b1, 5'd0, 5'd10, 3'b110, 5'd8, 7'b0000111};  // vle32.v v8
     ops[3] = {3'd0, 1'b0, 2'b00, 1'b0, 5'd0, 5'd11, 3'b000, 5'd16, 7'b0100111};  // vse8.v v16
+    ops[4] = {3'd0, 1'b0, 2'b10, 1'b0, 5'd12, 5'd11, 3'b101, 5'd8, 7'b0000111};  // vlse16.v v8, v0.t
+    ops[5] = {3'd0, 1'b0, 2'b11, 1'b1, 5'd24, 5'd11, 3'b000, 5'd8, 7'b0100111};  // vsoxei8.v v8, v24
+    ops[6] = {3'd0, 1'b0, 2'b01, 1'b1, 5'd24, 5'd11, 3'b111, 5'd8, 7'b0000111};  // vluxei64.v v8, v24
+    ops[7] = {3'd3, 1'b0, 2'b00, 1'b1, 5'd8, 5'd11, 3'b110, 5'd16, 7'b0000111};  // vl4re32.v v16
+    ops[8] = {3'd0, 1'b0, 2'b00, 1'b1, 5'd11, 5'd11, 3'b000, 5'd4, 7'b0000111};  // vlm.v v4
     for (int sew = 0; sew < 4; sew++) begin
       foreach (lmul_codes[l]) begin
         int vlmax;
@@ -274,6 +299,7 @@ module tb_seq;
           foreach (ops[o]) begin
             d.insn = ops[o];
             d.vl = vl;
+            d.rs2 = (o == 4) ? 64'(-(vl + 3)) : 64'h0;
             d.vstart = (o >= 2 && vl % 3 == 1) ? vl / 2 : 0;
             directed.push_back(d);
           end
@@ -378,7 +404,10 @@ module tb_seq;
     end
 
     stream_rate();
+    foreach (legal_accesses[i]) legal_accesses[i] = 0;
     random_phase("random_implemented", 20000, 90, 0, 0);
+
+    access_classes();
     random_phase("random_legality", 20000, 40, 0, 0);
     random_phase("epoch_discard", 10000, 50, 100, 0);
     random_phase("squash", 20000, 80, 30, 8);

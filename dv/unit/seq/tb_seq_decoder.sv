@@ -55,7 +55,7 @@ module tb_seq_decoder;
       if (mode == 0) stim.insn = any_opv();
       if (mode == 1) stim.insn = any_mem();
       if (mode == 2)
-        stim.insn = chance(60) ? implemented_arith(stim.vtype) : unit_stride(stim.vtype);
+        stim.insn = chance(60) ? implemented_arith(stim.vtype) : implemented_memory(stim.vtype);
       check_one(test);
     end
     // both outcomes must occur, or the comparison proves little
