@@ -84,8 +84,8 @@ stepped (destination EEW, data EEW for memory, SEW for chains). For segment
 stores it is the first segment of the range.
 ``old_valid`` is set when the destination may keep a byte: a masked form
 other than vmerge, vadc and vsbc, a multiply-add, a mask or element-0
-destination, a chain, a fractional destination EMUL, ``vstart`` above
-``elem_base``, or ``vl`` below the end of the register. ``mask_valid`` is
+destination (``vlm.v`` included), a chain, a fractional destination EMUL,
+``vstart`` above ``elem_base``, or ``vl`` below the end of the register. ``mask_valid`` is
 ``!vm``.
 
 The scalar operand is rs1 for .vx forms and memory accesses. The 5-bit
@@ -93,12 +93,18 @@ immediate is sign-extended, except for shifts, clips, vrgather.vi and the
 slides, where it is zero-extended. ``scalar2`` holds rs2 for strided
 accesses only.
 
-Whole-register accesses and moves use ``sew`` = EEW, ``lmul`` = register
-count and ``vl`` = evl = registers x VLEN / EEW. They are legal with vill set,
-and a whole-register move then runs at EEW 8. Mask loads and stores use
-``vl`` = ceil(vl / 8). vrgatherei16 at SEW 8 with LMUL 1 or more needs two
-vs1 registers per destination register, vs1+2k in ``src1`` and vs1+2k+1 in
-``src3``.
+Memory micro-ops carry ``mop`` as encoded and ``umop`` from lumop (whole
+register, mask or fault-only-first), so whole-register and mask accesses are
+unit-stride micro-ops. ``src_eew`` is the index EEW of an indexed access and
+the data EEW of any other. Whole-register accesses and moves use ``sew`` = EEW,
+``lmul`` = register count and ``vl`` = evl = registers x VLEN / EEW, with
+``fields`` zero because their nf counts registers. They are legal with vill
+set, and a whole-register move then runs at EEW 8. A vtype that RVV would
+have replaced by vill (vill set, reserved, or SEW above LMUL x 64) is carried
+with ``vta`` and ``vma`` clear, which only whole-register accesses and moves
+can show. Mask loads and stores use EEW 8 and ``vl`` = ceil(vl / 8).
+vrgatherei16 at SEW 8 with LMUL 1 or more needs two vs1 registers per
+destination register, vs1+2k in ``src1`` and vs1+2k+1 in ``src3``.
 
 Source groups
 -------------
@@ -226,21 +232,24 @@ bits in ``scalar`` and the dispatched ``vstart``. Every other field is zero.
 A legal instruction whose class is switched off in the sequencer package is
 also sent as an illegal instruction. Each class has one ``ENABLE_`` constant
 there, and ``implemented()`` maps an instruction to its class, so a class is
-switched on by one line once its execution is built. Three are on today:
+switched on by one line once its execution is built. These are on today:
 
 * ``ENABLE_INT_BASIC``: vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra,
   vminu, vmin, vmaxu, vmax, vmerge and vmv.v,
 * ``ENABLE_SCALAR_READ``: vmv.x.s,
-* ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field.
+* ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field,
+* ``ENABLE_STRIDED`` and ``ENABLE_INDEXED``: strided and indexed (ordered and
+  unordered) loads and stores with one field,
+* ``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``:
+  whole-register, mask and fault-only-first accesses.
 
 The others are off: ``ENABLE_CARRY``, ``ENABLE_COMPARE``,
 ``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND``, ``ENABLE_FIXED_POINT``,
 ``ENABLE_MULTIPLY``, ``ENABLE_DIVIDE``, ``ENABLE_MASK_LOGIC``,
 ``ENABLE_SCALAR_WRITE``, ``ENABLE_INDEX_ID``, ``ENABLE_PERMUTE``,
 ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``, ``ENABLE_MASK_PREFIX``,
-``ENABLE_WHOLE_MOVE``, ``ENABLE_STRIDED``, ``ENABLE_INDEXED``,
-``ENABLE_SEGMENT`` (any memory access with more than one field),
-``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``.
+``ENABLE_WHOLE_MOVE`` and ``ENABLE_SEGMENT`` (any memory access with more
+than one field).
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set
@@ -296,11 +305,19 @@ saw allocated to earlier instructions and from the rules above.
      - the same for the implemented instructions
    * - directed_sweep
      - every SEW and LMUL, vl from 0 to VLMAX + 1, vstart, for vadd.vv,
-       vmerge.vim, vle32.v and vse8.v, every micro-op field
+       vmerge.vim, vle32.v, vse8.v, a masked vlse16.v with a negative
+       stride, vsoxei8.v, vluxei64.v, vl4re32.v and vlm.v, every micro-op
+       field
    * - stream_rate
      - 64 single-micro-op instructions in 64 cycles
    * - random_implemented, random_legality
-     - random traffic with random ready on both sides, every micro-op field
+     - random traffic with random ready on both sides, every micro-op field.
+       The memory share draws every enabled access class, and 30% of the
+       whole-register accesses carry vill with any vl
+   * - access_classes
+     - random_implemented decoded at least ten legal accesses of each class:
+       unit-stride, fault-only-first, strided, both indexed orders,
+       whole-register with and without vill, and mask
    * - epoch_discard
      - dispatches of the previous epoch after each trap
    * - squash
@@ -340,8 +357,9 @@ saw allocated to earlier instructions and from the rules above.
      - vsmul, vsadd and vnclip carry ``exec_commit``, vsmul.vv and vmulh.vv at
        SEW 64 trap as illegal
 
-Results on seeds 1 and 11 (small) and seed 1 (large): all eighteen tests pass. The two group tests fail
-when the group fields are left clear (checked on a copy of the decoder).
+Results on seeds 1, 2 and 11 (small) and seed 1 (large): all nineteen tests
+pass. The two group tests fail when the group fields are left clear (checked
+on a copy of the decoder).
 
 Known issues
 ------------
