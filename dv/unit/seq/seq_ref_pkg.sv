@@ -474,12 +474,13 @@ package seq_ref_pkg;
     return (mul8 <= 8) ? 0 : $clog2(mul8 / 8);
   endfunction
 
+  // Memory accesses with one field, and whole-register accesses, whose nf counts registers.
   function automatic bit ref_implemented(dispatch_t in);
-    bit whole = in.insn[27:26] == 2'd0 && in.insn[24:20] == 5'h08;
-    if (is_mem(in)) return in.insn[31:29] == 3'd0 || whole;  // nf of a whole-register access counts registers
-    return arith_op(arith_entry(in).name, in.insn[25]) != OP_ILLEGAL;
+    if (!is_mem(in)) return arith_op(arith_entry(in).name, in.insn[25]) != OP_ILLEGAL;
+    return in.insn[31:29] == 3'd0 || (in.insn[27:26] == 2'd0 && in.insn[24:20] == 5'h08);
   endfunction
 
+  // ACCESS CLASSES
   typedef enum int {
     ACCESS_UNIT,
     ACCESS_FAULT_FIRST,
