@@ -130,8 +130,8 @@ Plan review
    * - 22
      - A table gathered twice leaves every line temporal, so each new fill replaces the same least recently used line and a new hot table never becomes resident.
      - Target
-     - A line that sees twice as many allocations as the buffer has lines without a hit loses its temporal bit, and the hot-table target is also measured from a buffer full of old temporal lines.
-     - ``unit-lbuf`` tests aging and hot_table_aged, top-level ``hot_table`` region 23
+     - A line that is not hit during twice as many misses of recently evicted lines as the buffer has lines loses its temporal bit. Counting fills instead aged a hot table whose gathers were further apart than the limit, so sparse fills that are never asked for again do not count.
+     - ``unit-lbuf`` tests aging, hot_table_aged and hot_table_runs, and the top-level ``hot_table`` region 23
 
 Code review of the main path
 ----------------------------

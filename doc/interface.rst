@@ -526,7 +526,7 @@ The events of one cycle always concern distinct lines, so a testbench may take t
 
 A tour of a line runs from its allocation to its eviction. An indexed load or a store that hits a held line sets the touch bits of the words it reads or writes (a word is written when any of its byte strobes is set), and sets the temporal bit when one of those bits was already set. An allocation carries the touch bits and temporal bit gathered by the requests that joined its read. The eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS.
 
-A held line that sees twice as many allocations of other lines as the buffer has lines (64 on the large build, 16 on the small one) without being hit itself loses its temporal bit, with no trace event. Its eviction event, or its next hit unless that hit sets the bit again, shows the bit clear. A hit or its own allocation starts the count again.
+A held line loses its temporal bit, with no trace event, after twice as many aging steps as the buffer has lines (64 on the large build, 16 on the small one) without being hit itself. An aging step is an indexed load that misses every line and every open MSHR and whose line is among the last 32 distinct lines evicted by a fill. Its eviction event, or its next hit unless that hit sets the bit again, shows the bit clear. A hit or its own allocation starts the count again.
 
 The trace counts agree with the counters: allocation events equal ``CNT_ALLOCATIONS``, eviction events ``CNT_EVICTIONS``, and hit events ``CNT_HITS``, over any interval that starts and ends with the unit idle.
 

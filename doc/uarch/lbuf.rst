@@ -29,7 +29,7 @@ The reuse tracking follows the effective-address scheme of *Utilizing Reuse Info
    * - Wait buffer entries (``WAIT_ENTRIES``)
      - 4
      - 4
-   * - Allocations before an unhit line loses its temporal bit (``AGE_FILLS``)
+   * - Aging steps before an unhit line loses its temporal bit (``AGE_MISSES``)
      - 64
      - 16
 
@@ -157,7 +157,9 @@ Victim selection runs a cycle ahead from registered state. Among lines that are 
 
 Pins last from the lookup to the read stage of a hit and from the store stage to the merge stage of a store, so at most three lines are pinned at once. A fill can therefore find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle, and then it is delivered without allocating (the ``all_pinned`` event). That window is two cycles long, and no fill reaches it in the unit tests, because an invalidation of every line also stops every outstanding MSHR from allocating.
 
-Temporal lines are aged so that an old hot table cannot hold the buffer against a new one. Every line has a counter of the allocations since its last hit. It is cleared when the line is allocated and when a load or store hits it, and it counts up at every allocation of another line. When it reaches ``AGE_FILLS`` = 2 × ``BUFFER_LINES`` (64 on the large build, 16 on the small one), the line's temporal bit is cleared. The limit is twice the buffer size, so a hot table that fills up to the whole buffer and is hit once per round of fills keeps its lines.
+Temporal lines are aged so that an old hot table cannot hold the buffer against a new one. Aging is driven by reuse that the buffer turns away, not by allocations. An aging step is an indexed load that takes a new MSHR for a line the detection table holds, whatever that entry's temporal bit, because such a line was evicted recently and is wanted again. The step reaches the lines one cycle after the lookup. Every line has a counter of the aging steps since its last hit. It is cleared when the line is allocated and when a load or store hits it, and it counts up at every aging step. When it reaches ``AGE_MISSES`` = 2 × ``BUFFER_LINES`` (64 on the large build, 16 on the small one), the line's temporal bit is cleared.
+
+We do not count allocations because the number of sparse lines allocated between two gathers of a hot table is set by the program (the vector length and the ratio of sparse to hot elements), not by the buffer. With a count of allocations, a hot line is aged and then evicted whenever its gathers are further apart than the limit. Lines touched once per pass of a sparse region larger than the detection table fall out of the table before they come back, so they allocate without ever aging the buffer. A new hot table that the old temporal lines keep out is evicted as nontemporal and asked for again while the table still holds it, so every one of its misses is a step, and the old lines lose their temporal bits after ``AGE_MISSES`` of them.
 
 Recency is an age matrix updated by load hits, store hits and installs, in that order within a cycle. The detection table has its own age matrix, updated only when an eviction is recorded. Recording takes place one cycle after the eviction. A line already in the table is updated in place, otherwise an invalid entry or the least recently used one is replaced. A table entry with the temporal bit clear makes a later indexed miss of that line non-allocating. A line that is not in the table allocates.
 
@@ -304,6 +306,8 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
      - Six resets in mid-traffic, each followed by a store and a load driven in the first cycle after reset
    * - ``hot_table``
      - Indexed 64-bit gathers alternating between a hot table (24 lines large, 6 small) and a sparse region touched once per pass (1,024 lines large, 256 small), four passes at 40-cycle latency. It measures the hit rate of the hot-table requests from the second pass on.
+   * - ``hot_table_runs``
+     - The ``hot_table`` traffic in turns of 4 × ``BUFFER_LINES`` hot requests and as many sparse requests, as when whole gathers of each kind alternate, so that the sparse allocations between two turns of the hot table are twice the aging limit.
    * - ``inval_race``
      - A hit in the cycle its line is invalidated, then a load of the line whose lookup finds it still pinned and valid (20 rounds). The second load must miss and see the new memory contents.
    * - ``random``
@@ -324,20 +328,25 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
 Results
 -------
 
-Both builds pass all 18 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
+Both builds pass all 19 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - ``hot_table``, seed 1
-     - ``hot_table_aged``, seed 1
+     - ``hot_table``
+     - ``hot_table_runs``
+     - ``hot_table_aged``
    * - Large
-     - 99.2%
      - 98.5%
+     - 100%
+     - 99.0%
    * - Small
      - 100%
      - 100%
+     - 100%
+
+With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947.
 
 The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``hot_table_aged`` figure also holds without aging, because at 40-cycle latency the hot lines are joined in their MSHRs and arrive temporal. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half.
 
@@ -345,7 +354,7 @@ Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. This mostly follows a fill that took its second choice, and it happened to 108 and 112 of about 4,200 fills in the large build's two hot-table tests (seed 1).
+- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. This mostly follows a fill that took its second choice, and it happened to 142 and 161 of about 4,300 fills in the large build's ``hot_table`` and ``hot_table_aged`` tests and to 1,764 of 4,127 in ``hot_table_runs`` (seed 1), where the sparse turns install a line in almost every cycle.
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
 - A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.

@@ -131,6 +131,7 @@ module kok_lbuf
   logic                    merge_valid;
   logic  [      IDX_W-1:0] merge_idx;
   logic                    nontemporal;
+  logic                    recently_evicted;
   logic                    join_hit;
   logic                    mshr_store_blocked;
   logic                    mshr_free;
@@ -248,6 +249,16 @@ module kok_lbuf
   assign load_take = look_go && look_hit;
   assign join_valid = look_go && look_join;
   assign alloc_valid = look_go && look_new;
+
+  // AGING
+  // An indexed miss of a line that the detection table holds is reuse that
+  // the buffer turned away, so it takes one step off every unhit line.
+  logic age_step_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) age_step_q <= 1'b0;
+    else age_step_q <= alloc_valid && look.indexed && recently_evicted;
+  end
 
   // HIT READ AND RESPONSE STAGES
   logic                  read_valid;
@@ -479,6 +490,7 @@ module kok_lbuf
       .store_touch_new   (store_touch_new),
       .store_temporal_new(store_temporal_new),
       .store_take        (store_take),
+      .age_step          (age_step_q),
       .read_done         (read_valid),
       .read_idx          (read_idx),
       .fetch_valid       (fetch_valid),
@@ -533,6 +545,7 @@ module kok_lbuf
       .rst               (rst),
       .lookup_line       (look.line),
       .lookup_nontemporal(nontemporal),
+      .lookup_known      (recently_evicted),
       .record_valid      (evict_valid),
       .record_line       (evict_line),
       .record_temporal   (evict_temporal)

@@ -8,6 +8,7 @@ module kok_lbuf_detect
     // LOOKUP
     input  logic [LINE_ADDR_W-1:0] lookup_line,
     output logic                   lookup_nontemporal,
+    output logic                   lookup_known,        // line evicted recently
 
     // EVICTION RECORD
     input logic                   record_valid,
@@ -42,6 +43,8 @@ module kok_lbuf_detect
       if (lookup_match[i] && !temporal[i]) lookup_nontemporal = 1'b1;
     end
   end
+
+  assign lookup_known = lookup_match != '0;
 
   // RECORD STAGE
   // Evictions are recorded a cycle late to keep the compare off the fill path.

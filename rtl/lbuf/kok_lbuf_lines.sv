@@ -25,6 +25,9 @@ module kok_lbuf_lines
     output logic                   store_temporal_new,
     input  logic                   store_take,          // hit enters the update stage
 
+    // AGING
+    input logic age_step,  // miss of a recently evicted line
+
     // PIN RELEASE
     input logic             fetch_valid,  // store reading its line, still pinned
     input logic [IDX_W-1:0] fetch_idx,
@@ -60,8 +63,8 @@ module kok_lbuf_lines
 
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
   localparam int unsigned PICKS = 4;
-  localparam int unsigned AGE_FILLS = 2 * BUFFER_LINES;  // allocations without a hit
-  localparam int unsigned AGE_W = $clog2(AGE_FILLS + 1);
+  localparam int unsigned AGE_MISSES = 2 * BUFFER_LINES;  // aging steps without a hit
+  localparam int unsigned AGE_W = $clog2(AGE_MISSES + 1);
 
   typedef logic [BUFFER_LINES-1:0] mask_t;
 
@@ -206,17 +209,17 @@ module kok_lbuf_lines
   assign drop_temporal = temporal[drop_idx];
 
   // STATE UPDATE
-  // A line that sees AGE_FILLS allocations of other lines without a hit of
-  // its own loses its temporal bit, so an old hot table cannot keep the
-  // buffer from a new one.
+  // A line loses its temporal bit after AGE_MISSES misses of recently
+  // evicted lines without a hit of its own, so an old hot table cannot keep
+  // the buffer from a new one. Lines that are never asked for again, such as
+  // a sparse gather, do not age the buffer however many of them allocate.
   mask_t hit_now;
   mask_t aged;
 
   always_comb begin
     for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
       hit_now[i] = (load_take && load_idx == IDX_W'(i)) || (store_take && store_idx == IDX_W'(i));
-      aged[i] = fill_take && victim_idx != IDX_W'(i) && !hit_now[i]
-          && age[i] == AGE_W'(AGE_FILLS - 1);
+      aged[i] = age_step && !hit_now[i] && age[i] == AGE_W'(AGE_MISSES - 1);
     end
   end
 
@@ -241,7 +244,7 @@ module kok_lbuf_lines
             - PIN_W'(read_done && read_idx == IDX_W'(i))
             - PIN_W'(update_done && update_idx == IDX_W'(i));
         if (hit_now[i]) age[i] <= '0;
-        else if (fill_take && age[i] != AGE_W'(AGE_FILLS)) age[i] <= age[i] + 1'b1;
+        else if (age_step && age[i] != AGE_W'(AGE_MISSES)) age[i] <= age[i] + 1'b1;
       end
 
       temporal <= temporal & ~aged;

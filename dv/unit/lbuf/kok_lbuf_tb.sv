@@ -254,8 +254,10 @@ module kok_lbuf_tb;
   longint accept_at[longint];
   longint respond_at[longint];
 
-  // hot table gathered alongside a sparse gather, one request of each in turn
+  // hot table gathered alongside a sparse gather, in turns of hot_run
+  // requests of each
   logic hot_mode;
+  int unsigned hot_run;
   int unsigned hot_table_lines;
   int unsigned sparse_lines;
   int unsigned hot_next;
@@ -321,7 +323,7 @@ module kok_lbuf_tb;
       if (load_queue.size() >= QUEUE_LIMIT) return;
       for (int unsigned t = 0; t < LOAD_TAGS; t++) if (!tag_busy[t]) free.push_back(t);
       if (free.size() == 0) return;
-      hot = (ops_left % 2 == 0);
+      hot = ((ops_left / hot_run) % 2 == 0);
       ld.seq = seq++;
       ld.tag = LOAD_TAG_W'(free[pick(free.size())]);
       ld.indexed = 1'b1;
@@ -716,6 +718,7 @@ module kok_lbuf_tb;
     touch_words = 2;
     narrow_stores = 1'b0;
     hot_mode = 1'b0;
+    hot_run = 1;
     pool_base = line_t'({$urandom(), $urandom()}) & ~line_t'(16'hffff);
     u_mem.latency_min = 4;
     u_mem.latency_max = 40;
@@ -1010,6 +1013,14 @@ module kok_lbuf_tb;
     errors_before = errors;
     start_test();
     hot_table("hot_table", errors_before);
+
+    // The same measurement in turns of four buffers' worth of requests, as
+    // whole gathers of each kind alternate. Aging must not count the sparse
+    // allocations between two turns of the hot table.
+    errors_before = errors;
+    start_test();
+    hot_run = 4 * BUFFER_LINES;
+    hot_table("hot_table_runs", errors_before);
 
     // A hit in the cycle its line is invalidated pins the line, so the line
     // is still valid when the next load looks it up and must miss.
