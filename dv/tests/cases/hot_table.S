@@ -97,7 +97,7 @@ TEST_BEGIN
 hot_offsets_large:
   .set i, 0
   .rept 64
-  .dword ((i * 97 + 13) % 192) * 8
+  .dword ((i * 73 + 13) % 192) * 8
   .set i, i + 1
   .endr
 hot_offsets_small:
