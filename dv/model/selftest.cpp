@@ -372,12 +372,8 @@ void test_illegal(unsigned vlen) {
 
   // legal RVV, not implemented by the unit
   const uint32_t unimplemented[] = {
-      opv(kMul, true, 2, 4, OPMVV, 6),         // vmul.vv
-      opv(0x14, true, 0, 0x11, OPMVV, 6),      // vid.v
       opv(0x00, true, 2, 4, OPMVV, 6),         // vredsum.vs
-      opv(0x18, true, 2, 4, OPIVV, 6),         // vmseq.vv
       opv(0x0e, true, 2, 1, OPIVI, 6),         // vslideup.vi
-      opv(0x20, true, 2, 4, OPIVV, 6),         // vsaddu.vv
       vle(32, 6, true) | (1u << 29),           // vlseg2e32.v
   };
   for (uint32_t insn : unimplemented) {
