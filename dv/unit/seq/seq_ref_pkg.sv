@@ -159,8 +159,18 @@ package seq_ref_pkg;
           if (form == 0 && vs1 == 'h11) e = '{"vid", K_VID, 0, 0};
         end
         'h17: if (form == 0) e = '{"vcompress", K_COMPRESS, 1, 1};
-        'h20, 'h21, 'h22, 'h23, 'h25, 'h29, 'h2b, 'h2d, 'h2f: e = '{"vmul_div_mac", K_SSS, 0, 0};
-        'h24, 'h26, 'h27: e = '{"vmulh", K_NO64, 0, 0};
+        'h20: e = '{"vdivu", K_SSS, 0, 0};
+        'h21: e = '{"vdiv", K_SSS, 0, 0};
+        'h22: e = '{"vremu", K_SSS, 0, 0};
+        'h23: e = '{"vrem", K_SSS, 0, 0};
+        'h24: e = '{"vmulhu", K_NO64, 0, 0};
+        'h25: e = '{"vmul", K_SSS, 0, 0};
+        'h26: e = '{"vmulhsu", K_NO64, 0, 0};
+        'h27: e = '{"vmulh", K_NO64, 0, 0};
+        'h29: e = '{"vmadd", K_SSS, 0, 0};
+        'h2b: e = '{"vnmsub", K_SSS, 0, 0};
+        'h2d: e = '{"vmacc", K_SSS, 0, 0};
+        'h2f: e = '{"vnmsac", K_SSS, 0, 0};
         'h30, 'h31, 'h32, 'h33, 'h38, 'h3a, 'h3b, 'h3c, 'h3d, 'h3f: e = '{"vwop", K_DSS, 0, 0};
         'h3e: if (form == 1) e = '{"vwmaccus", K_DSS, 0, 0};
         'h34, 'h35, 'h36, 'h37: e = '{"vwop.w", K_DDS, 0, 0};
@@ -417,8 +427,150 @@ package seq_ref_pkg;
       "vmax": return OP_MAX;
       "vmerge": return vm ? OP_MV : OP_MERGE;
       "vmv.x.s": return OP_MV_X_S;
+      "vadc": return OP_ADC;
+      "vsbc": return OP_SBC;
+      "vmadc": return OP_MADC;
+      "vmsbc": return OP_MSBC;
+      "vmseq": return OP_MSEQ;
+      "vmsne": return OP_MSNE;
+      "vmsltu": return OP_MSLTU;
+      "vmslt": return OP_MSLT;
+      "vmsleu": return OP_MSLEU;
+      "vmsle": return OP_MSLE;
+      "vmsgtu": return OP_MSGTU;
+      "vmsgt": return OP_MSGT;
+      "vsaddu": return OP_SADDU;
+      "vsadd": return OP_SADD;
+      "vssubu": return OP_SSUBU;
+      "vssub": return OP_SSUB;
+      "vaaddu": return OP_AADDU;
+      "vaadd": return OP_AADD;
+      "vasubu": return OP_ASUBU;
+      "vasub": return OP_ASUB;
+      "vssrl": return OP_SSRL;
+      "vssra": return OP_SSRA;
+      "vmul": return OP_MUL;
+      "vmulh": return OP_MULH;
+      "vmulhu": return OP_MULHU;
+      "vmulhsu": return OP_MULHSU;
+      "vmacc": return OP_MACC;
+      "vnmsac": return OP_NMSAC;
+      "vmadd": return OP_MADD;
+      "vnmsub": return OP_NMSUB;
+      "vsmul": return OP_SMUL;
+      "vdivu": return OP_DIVU;
+      "vdiv": return OP_DIV;
+      "vremu": return OP_REMU;
+      "vrem": return OP_REM;
+      "vmand": return OP_MAND;
+      "vmnand": return OP_MNAND;
+      "vmandn": return OP_MANDN;
+      "vmxor": return OP_MXOR;
+      "vmor": return OP_MOR;
+      "vmnor": return OP_MNOR;
+      "vmorn": return OP_MORN;
+      "vmxnor": return OP_MXNOR;
+      "vmv.s.x": return OP_MV_S_X;
+      "vid": return OP_ID;
       default: return OP_ILLEGAL;
     endcase
+  endfunction
+
+  // ARITHMETIC MICRO-OP PROPERTIES
+  function automatic unit_e arith_unit(op_e op);
+    case (op)
+      OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
+      OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV:
+      return UNIT_INT;
+      OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL, OP_SSRA:
+      return UNIT_FXP;
+      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL:
+      return UNIT_MUL;
+      OP_DIVU, OP_DIV, OP_REMU, OP_REM: return UNIT_DIV;
+      OP_MV_X_S: return UNIT_XLU;
+      default: return UNIT_ALU;
+    endcase
+  endfunction
+
+  // compares and carry-outs: one micro-op per vs2 register into one mask
+  function automatic bit chained(op_e op);
+    return op inside {OP_MADC, OP_MSBC, OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE,
+        OP_MSGTU, OP_MSGT};
+  endfunction
+
+  function automatic bit mask_logic(op_e op);
+    return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
+  endfunction
+
+  function automatic bit multiply_add(op_e op);
+    return op inside {OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB};
+  endfunction
+
+  function automatic bit sets_vxsat(op_e op);
+    return op inside {OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_SMUL};
+  endfunction
+
+  function automatic bit unsigned_immediate(op_e op);
+    return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA};
+  endfunction
+
+  function automatic int arith_uop_count(op_e op, logic [7:0] vtype);
+    if (op inside {OP_MV_X_S, OP_MV_S_X} || mask_logic(op)) return 1;
+    return regs_of(lmul8_of(vtype));
+  endfunction
+
+  // Micro-op k of a legal arithmetic instruction, on a record with the common fields set.
+  function automatic void arith_fill(dispatch_t in, op_e op, int k, int count, int per_reg,
+                                     ref uop_t u);
+    int funct3 = in.insn[14:12];
+    bit vm = in.insn[25];
+    int d = in.insn[11:7];
+    int s1 = in.insn[19:15];
+    int s2 = in.insn[24:20];
+    bit vector_vs1 = funct3 inside {0, 2} && op != OP_ID;
+    bit mask_dst = chained(op) || mask_logic(op);
+
+    u.op = op;
+    u.unit = arith_unit(op);
+    u.exec_commit = sets_vxsat(op);
+
+    // vmv.x.s reads element 0 of vs2 and nothing else
+    if (op == OP_MV_X_S) begin
+      u.src2_valid = 1;
+      u.src2 = AREG_W'(s2);
+      u.resp_kind = RESP_SCALAR;
+      u.exec_commit = 1;
+      return;
+    end
+
+    // registers
+    u.elem_base = VL_W'(k * per_reg);
+    u.dst_valid = 1;
+    u.dst = chained(op) ? AREG_W'(d) : AREG_W'(d + k);
+    u.dst_chain = chained(op) && k != count - 1;
+    if (vector_vs1) begin
+      u.src1_valid = 1;
+      u.src1 = AREG_W'(s1 + k);
+    end
+    if (!(op inside {OP_MV, OP_MV_S_X, OP_ID})) begin
+      u.src2_valid = 1;
+      u.src2 = AREG_W'(s2 + k);
+    end
+
+    // scalar operand
+    if (funct3 inside {4, 6}) begin
+      u.use_scalar = 1;
+      u.scalar = in.rs1;
+    end else if (funct3 == 3) begin
+      u.use_scalar = 1;
+      if (unsigned_immediate(op)) u.scalar = XLEN'(s1);
+      else u.scalar = {{(XLEN - 5) {in.insn[19]}}, in.insn[19:15]};
+    end
+
+    // old destination
+    u.old_valid = (!vm && !(op inside {OP_MERGE, OP_ADC, OP_SBC})) || multiply_add(op) ||
+        mask_dst || op == OP_MV_S_X || lmul8_of(in.vtype) < 8 || in.vstart > k * per_reg ||
+        in.vl < (k + 1) * per_reg;
   endfunction
 
   function automatic string uop_text(uop_t u);
@@ -486,7 +638,7 @@ package seq_ref_pkg;
       count = regs_of(eew * lmul8_of(in.vtype) / sew_bits(in.vtype));
     end else begin
       eew   = sew_bits(in.vtype);
-      count = (op == OP_MV_X_S) ? 1 : regs_of(lmul8_of(in.vtype));
+      count = arith_uop_count(op, in.vtype);
     end
     per_reg = VLENB_REF * 8 / eew;
 
@@ -522,37 +674,8 @@ package seq_ref_pkg;
           u.old_valid = !vm || eew * lmul8_of(in.vtype) < 8 * sew_bits(in.vtype) ||
               in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
         end
-      end else if (op == OP_MV_X_S) begin
-        u.op = op;
-        u.unit = UNIT_XLU;
-        u.src2_valid = 1;
-        u.src2 = in.insn[24:20];
-        u.resp_kind = RESP_SCALAR;
-        u.exec_commit = 1;
       end else begin
-        u.op = op;
-        u.unit = UNIT_INT;
-        u.elem_base = VL_W'(k * per_reg);
-        u.dst_valid = 1;
-        u.dst = AREG_W'(in.insn[11:7] + k);
-        if (funct3 == 0) begin
-          u.src1_valid = 1;
-          u.src1 = AREG_W'(s1 + k);
-        end
-        if (op != OP_MV) begin
-          u.src2_valid = 1;
-          u.src2 = AREG_W'(in.insn[24:20] + k);
-        end
-        if (funct3 == 4) begin
-          u.use_scalar = 1;
-          u.scalar = in.rs1;
-        end else if (funct3 == 3) begin
-          u.use_scalar = 1;
-          if (op inside {OP_SLL, OP_SRL, OP_SRA}) u.scalar = XLEN'(s1);
-          else u.scalar = {{(XLEN - 5) {in.insn[19]}}, in.insn[19:15]};
-        end
-        u.old_valid = (!vm && op != OP_MERGE) || lmul8_of(in.vtype) < 8 ||
-            in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
+        arith_fill(in, op, k, count, per_reg, u);
       end
       list.push_back(u);
     end

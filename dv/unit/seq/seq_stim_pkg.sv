@@ -53,9 +53,9 @@ package seq_stim_pkg;
   endfunction
 
   // IMPLEMENTED ARITHMETIC
-  // funct3, funct6 pairs of the instructions the block executes today
+  // funct6 values of the instructions the block executes today
   function automatic logic [31:0] implemented_arith(logic [7:0] vtype);
-    int f6_list[14] = '{
+    int opi_list[] = '{
         'h00,
         'h02,
         'h03,
@@ -69,26 +69,113 @@ package seq_stim_pkg;
         'h25,
         'h28,
         'h29,
-        'h17
+        'h17,
+        'h10,
+        'h11,
+        'h12,
+        'h13,
+        'h18,
+        'h19,
+        'h1a,
+        'h1b,
+        'h1c,
+        'h1d,
+        'h1e,
+        'h1f,
+        'h20,
+        'h21,
+        'h22,
+        'h23,
+        'h2a,
+        'h2b,
+        'h27
+    };
+    int opm_list[] = '{
+        'h08,
+        'h09,
+        'h0a,
+        'h0b,
+        'h24,
+        'h25,
+        'h26,
+        'h27,
+        'h29,
+        'h2b,
+        'h2d,
+        'h2f,
+        'h20,
+        'h21,
+        'h22,
+        'h23
     };
     int group = regs_of(lmul8_of(vtype) == 0 ? 8 : lmul8_of(vtype));
     int forms[3] = '{0, 3, 4};
     int f6;
     int f3;
     logic vm;
-    if (chance(8)) begin
+    logic [4:0] vd;
+    logic [4:0] vs2;
+
+    // single micro-op forms
+    if (chance(6)) begin
       // vmv.x.s
       return {6'h10, 1'b1, pick_reg(1), 5'd0, 3'b010, pick_reg(1), 7'b1010111};
     end
-    f6 = f6_list[$urandom_range(13)];
-    f3 = forms[$urandom_range(2)];
-    if (f6 inside {'h02, 'h04, 'h05, 'h06, 'h07} && f3 == 3) f3 = 4;
-    if (f6 == 'h03 && f3 == 0) f3 = 3;
+    if (chance(4)) begin
+      // vmv.s.x
+      return {6'h10, 1'b1, 5'd0, pick_reg(1), 3'b110, pick_reg(1), 7'b1010111};
+    end
+    if (chance(5)) begin
+      // vmand and the other mask logical ops
+      return {
+        6'('h18 + $urandom_range(7)),
+        1'b1,
+        pick_reg(1),
+        pick_reg(1),
+        3'b010,
+        pick_reg(1),
+        7'b1010111
+      };
+    end
+    if (chance(4)) begin
+      // vid
+      return {6'h14, 1'($urandom_range(1)), 5'd0, 5'h11, 3'b010, pick_reg(group), 7'b1010111};
+    end
+
+    // OPM multiply, divide and averaging
     vm = 1'($urandom_range(1));
+    if (chance(30)) begin
+      f6 = opm_list[$urandom_range(opm_list.size()-1)];
+      return {
+        6'(f6),
+        vm,
+        pick_reg(group),
+        pick_reg(group),
+        chance(50) ? 3'b010 : 3'b110,
+        pick_reg(group),
+        7'b1010111
+      };
+    end
+
+    // OPI, with a missing .vi or .vv form drawn as .vx
+    f6 = opi_list[$urandom_range(opi_list.size()-1)];
+    f3 = forms[$urandom_range(2)];
+    if (f6 inside {'h02, 'h04, 'h05, 'h06, 'h07, 'h12, 'h13, 'h1a, 'h1b, 'h22, 'h23, 'h27} &&
+        f3 == 3)
+      f3 = 4;
+    if (f6 inside {'h03, 'h1e, 'h1f} && f3 == 0) f3 = 4;
+    if (f6 inside {'h10, 'h12} && chance(90)) vm = 0;
     if (f6 == 'h17 && vm) begin
       return {6'(f6), vm, 5'd0, pick_reg(group), 3'(f3), pick_reg(group), 7'b1010111};
     end
-    return {6'(f6), vm, pick_reg(group), pick_reg(group), 3'(f3), pick_reg(group), 7'b1010111};
+
+    // A mask result may only overlap a source at its first register.
+    vs2 = pick_reg(group);
+    vd  = pick_reg(group);
+    if (f6 inside {'h11, 'h13} || (f6 >= 'h18 && f6 <= 'h1f)) begin
+      vd = chance(25) ? vs2 : 5'($urandom_range(31));
+    end
+    return {6'(f6), vm, vs2, pick_reg(group), 3'(f3), vd, 7'b1010111};
   endfunction
 
   function automatic logic [31:0] unit_stride(logic [7:0] vtype);
