@@ -198,6 +198,7 @@ module tb_seq;
     uop_out.ready = 1'b0;
     ctrl.init_done = 1'b0;
     ctrl.trap_hold = 1'b0;
+    ctrl.trap_taken = 1'b0;
     expected.delete();
     core_epoch = 1'b0;
     dropping = 1'b0;
