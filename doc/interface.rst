@@ -647,9 +647,30 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Merge and move
      - ``vmerge``, ``vmv.v``
      - .vvm, .vxm, .vim and .v.v, .v.x, .v.i
-   * - Scalar move
-     - ``vmv.x.s``
-     - sign-extended element 0 of vs2 at SEW
+   * - Scalar moves
+     - ``vmv.x.s``, ``vmv.s.x``
+     - sign-extended element 0 of vs2 at SEW, and element 0 of vd from rs1
+   * - Add with carry and subtract with borrow
+     - ``vadc``, ``vsbc``, ``vmadc``, ``vmsbc``
+     - .vvm, .vxm, .vim and the unmasked carry-out forms where RVV defines them
+   * - Compares
+     - ``vmseq``, ``vmsne``, ``vmsltu``, ``vmslt``, ``vmsleu``, ``vmsle``, ``vmsgtu``, ``vmsgt``
+     - .vv, .vx, .vi where RVV defines them
+   * - Mask logical
+     - ``vmand``, ``vmnand``, ``vmandn``, ``vmxor``, ``vmor``, ``vmnor``, ``vmorn``, ``vmxnor``
+     - .mm
+   * - Element index
+     - ``vid.v``
+     -
+   * - Fixed point
+     - ``vsaddu``, ``vsadd``, ``vssubu``, ``vssub``, ``vaaddu``, ``vaadd``, ``vasubu``, ``vasub``, ``vssrl``, ``vssra``, ``vsmul``
+     - .vv, .vx, .vi where RVV defines them, every ``vxrm``
+   * - Multiply and multiply-add
+     - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, ``vmacc``, ``vnmsac``, ``vmadd``, ``vnmsub``
+     - .vv, .vx
+   * - Divide and remainder
+     - ``vdivu``, ``vdiv``, ``vremu``, ``vrem``
+     - .vv, .vx
 
 Model-checked rules
 ~~~~~~~~~~~~~~~~~~~

@@ -236,20 +236,23 @@ switched on by one line once its execution is built. These are on today:
 
 * ``ENABLE_INT_BASIC``: vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra,
   vminu, vmin, vmaxu, vmax, vmerge and vmv.v,
-* ``ENABLE_SCALAR_READ``: vmv.x.s,
+* ``ENABLE_SCALAR_READ`` and ``ENABLE_SCALAR_WRITE``: vmv.x.s and vmv.s.x,
+* ``ENABLE_CARRY``, ``ENABLE_COMPARE``, ``ENABLE_MASK_LOGIC`` and
+  ``ENABLE_INDEX_ID``: the carry ops, compares, mask logical ops and vid,
+* ``ENABLE_FIXED_POINT``: the saturating and averaging adds and the scaling
+  shifts (the narrowing clips belong to ``ENABLE_WIDEN_NARROW``),
+* ``ENABLE_MULTIPLY`` and ``ENABLE_DIVIDE``: the single-width multiplies,
+  multiply-adds, vsmul, divides and remainders (the widening multiplies belong
+  to ``ENABLE_WIDEN_NARROW``),
 * ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field,
 * ``ENABLE_STRIDED`` and ``ENABLE_INDEXED``: strided and indexed (ordered and
   unordered) loads and stores with one field,
 * ``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``:
   whole-register, mask and fault-only-first accesses.
 
-The others are off: ``ENABLE_CARRY``, ``ENABLE_COMPARE``,
-``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND``, ``ENABLE_FIXED_POINT``,
-``ENABLE_MULTIPLY``, ``ENABLE_DIVIDE``, ``ENABLE_MASK_LOGIC``,
-``ENABLE_SCALAR_WRITE``, ``ENABLE_INDEX_ID``, ``ENABLE_PERMUTE``,
-``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``, ``ENABLE_MASK_PREFIX``,
-``ENABLE_WHOLE_MOVE`` and ``ENABLE_SEGMENT`` (any memory access with more
-than one field).
+The others are off: ``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND``,
+``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
+``ENABLE_MASK_PREFIX``, ``ENABLE_WHOLE_MOVE`` and ``ENABLE_SEGMENT``.
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set
