@@ -568,7 +568,7 @@ Every memory access, including one that the line buffer serves, reads or writes 
 Memory ordering
 ~~~~~~~~~~~~~~~
 
-Every active byte of a committed store is written to memory exactly once, and no other byte is written. The unit keeps the order of its own accesses where they meet on one address:
+Every active byte of a committed store is written to memory once, and no other byte is written. The one exception is an indexed store whose elements write the same bytes of one line: they may be merged into one write that carries the later element's bytes, so the earlier bytes never reach memory. The unit keeps the order of its own accesses where they meet on one address:
 
 .. list-table::
    :header-rows: 1

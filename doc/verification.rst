@@ -93,7 +93,7 @@ Checks
    * - Traced allocations, hits and evictions equal counters 8, 5 and 9, and every traced eviction is classified as a tour
      - End of the run
      - Interface specification
-   * - Byte strobes set on all AXI writes equal the bytes written by the model's vector stores, so no stored byte is written twice or dropped (not checked in a run with ``--reset-at``)
+   * - Byte strobes set on all AXI writes lie between the bytes written by the model's vector stores counted once per instruction and counted once per element, so no stored byte is dropped or written twice beyond the merge of elements of one store to the same bytes that the interface allows (not checked in a run with ``--reset-at``)
      - End of the run
      - Model
    * - No AR or AW while a region named by ``--mark-no-memory`` is open

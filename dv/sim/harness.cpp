@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <climits>
 #include <cstdio>
+#include <unordered_set>
 
 #include "Vkok_vpu.h"
 #include "verilated.h"
@@ -125,6 +126,7 @@ class Harness::ModelView : public PhysMem {
   }
   void write8(uint64_t pa, uint8_t v) override {
     stored_bytes++;
+    if (instruction_bytes.insert(pa).second) distinct_bytes++;
     if (harness_.poisoned(pa / AxiMemory::kLineBytes, 2, harness_.options_.write_error_rate)) {
       touched_error_line = true;
       return;
@@ -134,6 +136,8 @@ class Harness::ModelView : public PhysMem {
 
   bool touched_error_line = false;  // Spike's values no longer apply
   uint64_t stored_bytes = 0;        // bytes written by the model's vector stores
+  uint64_t distinct_bytes = 0;      // the same, counting each address once per instruction
+  std::unordered_set<uint64_t> instruction_bytes;  // addresses of the current instruction
   bool accessible(uint64_t pa) override { return mem_.accessible(pa); }
 
  private:
@@ -222,6 +226,7 @@ void Harness::restart() {
   model_->reset();
   model_view_->touched_error_line = false;
   model_view_->stored_bytes = 0;
+  model_view_->distinct_bytes = 0;
   axi_->reset();
   spike_regs_.assign(32, std::vector<uint8_t>(vlenb_, 0));
   spike_bytes_.clear();
@@ -666,6 +671,7 @@ void Harness::advance_player() {
     slot_.probe = true;
     slot_.payload = Dispatch{0x02208057u /* vadd.vv v0, v2, v1 */, 0, 0, 0, false, 0, 0, 0};
     slot_.epoch = epoch_;
+    model_view_->instruction_bytes.clear();
     Response predicted = model_->execute(slot_.payload);
     pending_.push_back({SIZE_MAX, predicted, cycle_});
     invalidates_.push_back({0, true});
@@ -767,6 +773,7 @@ bool Harness::dispatch_event(size_t index) {
   Dispatch d{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
   model_mmu_->set_satp(e.context.satp);
   model_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
+  model_view_->instruction_bytes.clear();
   Response predicted = model_->execute(d);
   if (predicted.kind == RESP_DONE) region_indexed_elements_ += indexed_active;
   if (predicted.kind == RESP_DONE || predicted.kind == RESP_VL) region_load_bytes_ += load_bytes;
@@ -1235,13 +1242,17 @@ int Harness::run() {
       if (counters_[c.index] != c.traced)
         fail(std::string("counter ") + kCounterNames[c.index] + " = " + std::to_string(counters_[c.index]) +
              ", trace port reported " + std::to_string(c.traced));
-    // Every stored byte goes out once with its strobe set, as a sequence of
-    // single-element stores would write it. Writes abandoned by a reset are
-    // not counted.
+    // Every stored byte goes out once with its strobe set, except that
+    // elements of one store to the same bytes of a line may be merged into
+    // one write. So the strobes lie between the bytes of the program's
+    // stores counted once per instruction and counted once per element.
+    // Writes abandoned by a reset are not counted.
     uint64_t strobed = a.write_bytes - axi_base_.write_bytes;
-    if (!mid_reset_done_ && strobed != model_view_->stored_bytes)
+    if (!mid_reset_done_ &&
+        (strobed > model_view_->stored_bytes || strobed < model_view_->distinct_bytes))
       fail("AXI writes set " + std::to_string(strobed) + " byte strobes, the stores of the program write " +
-           std::to_string(model_view_->stored_bytes) + " bytes");
+           std::to_string(model_view_->distinct_bytes) + " distinct bytes and " +
+           std::to_string(model_view_->stored_bytes) + " bytes in all");
     uint64_t classified = tour_classes_[0] + tour_classes_[1] + tour_classes_[2] + tour_classes_[3];
     if (classified != trace_events_[2])
       fail(std::to_string(trace_events_[2]) + " evictions traced but " + std::to_string(classified) +
