@@ -426,9 +426,11 @@ These were run on the model and the test programs alone, without RTL:
 
 We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. Earlier runs found two faults of the RTL, both now fixed and covered by these programs: ``inval_ready`` high during register zeroing, and a loaded register freed one cycle before the issue unit had marked it written, which the issue checker assertion ``a_not_ready_early`` caught in the random programs together with stores of wrong data.
 
-The memory programs were run against the RTL by ``make test BUILD=small`` and, for every memory line of ``tests.list``, on the large build. ``masked_quiet``, ``demand_paging`` and the resets and flushes under memory traffic pass on both builds. Every program that needs a strided, indexed, segment, whole-register, mask or fault-only-first access stops at the unit's illegal-instruction trap on the first such instruction and is listed in ``known_failing.list``, so the gather throughput and hot-table hit-rate figures are not measured yet. Before that trap, the model and Spike agree on every instruction, and ``kok_replay`` finds no mismatch in any of these programs at either VLEN.
+With the load-store unit's strided, indexed, whole-register, mask and fault-only-first accesses and the new arithmetic classes in place, ``make test`` was run on both builds. Every line of ``tests.list`` passes except those in ``known_failing.list``, each of which stops at the unit's illegal-instruction trap on a class that is not built yet (segment accesses, widening and narrowing forms, slides, reductions, whole-register moves), or misses a figure that fails its run (``axpy``, ``chaining``). ``histogram``, ``hash_probe``, ``scatter_dup``, ``whole_reg``, ``mask_ldst``, ``gather_rate``, ``hot_table``, ``mul_div``, ``compare_mask``, ``all_pipes`` and the multiply, divide and mask random streams pass. The figures are in the README with the target that measured them.
 
-The arithmetic programs were run against the RTL with ``kok_sim``, by ``make test BUILD=small`` and by hand on the large build. ``chaining`` passes on both builds. Its region 1 takes 24 cycles, the same as the independent pair of region 2, and a single instruction takes 16. The count runs from the first dispatch handshake to the first cycle with every response in and ``status_busy`` low, so it includes the front end and bounds first issue to last group written from above. ``axpy_add`` reaches 44.7% of the read-port bound on the small build and 47.1% on the large one at 40-cycle latency, against the 80% that ``axpy`` needs. On the small build each 64-byte line is read twice, once for each 32-byte register. The ``alu`` random streams and ``vtype_change`` pass, and so did 22 more ``alu`` seeds of 600 to 1,500 steps on the small build and 14 of 800 to 1,500 steps on the large one, in stream and step mode and under backpressure, six of them also with a reset and with flushes. The other arithmetic programs stop at the unit's illegal-instruction trap on an instruction it does not execute yet, and are listed in ``known_failing.list``.
+The first large-build run found that the strobe check counted every element of an indexed store, while the interface lets elements of one store to the same bytes of a line merge into one write. ``scatter_dup`` and ``histogram`` failed on that check alone, with data correct. The check now takes the bytes of each instruction once as its lower bound.
+
+``chaining`` measures from the first dispatch handshake to the first cycle with every response in and ``status_busy`` low, so it includes the front end and bounds first issue to last group written from above. It took 24 cycles before the issue unit gained its registered distribution stage and 27 after, on both builds, so it is listed as failing. The requirement's span is measured as 22 cycles in ``unit-exec``. ``axpy_add`` (``vadd`` in place of ``vmacc``, for information) and ``axpy`` show that the unit-stride path limits the kernel. On the small build each 64-byte line is read twice, once for each 32-byte register.
 
 Mutants
 -------
