@@ -435,7 +435,7 @@ The first large-build run found that the strobe check counted every element of a
 Mutants
 -------
 
-``dv/mutants/draw.py`` drew 30 one-line faults once, with ``shuf`` on a fixed random source, across the RTL of the units, and the table ``dv/mutants/mutants.tsv`` was committed before any run. Each row names its catching test, a unit testbench. Every unit has joined, so ``make mutants`` runs every row that is not waived, each on a copy of the repository.
+``dv/mutants/draw.py`` drew 30 one-line faults once, with ``shuf`` on a fixed random source, across the RTL of the units, and the table ``dv/mutants/mutants.tsv`` was committed before any run. Each row names its catching test, a unit testbench. Every unit has joined, so ``make mutants`` runs every row that is not waived, each on a copy of the repository. Two rows left the table because the rewrite of their units removed their lines: ``M011`` (the line buffer's recency update, now general over three touches) and ``M029`` (the implemented list of the sequencer, now one switch per class). The table therefore holds 28 rows until a new draw adds two.
 
 The first run on the small build killed 25 rows and left five. Three of them showed checks that were missing and now exist, and each is killed by them:
 
