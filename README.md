@@ -78,7 +78,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat) | 1.000 and 1.000 lines per cycle large, 0.250 and 0.251 small | `make test` (`unit-vlsu`) |
 | Lane cells, small build, before the SIMD datapath rewrite | for information | 74,079 cells | `make synth BUILD=small SYNTH_TOP=kok_lane` |
 | Setup slack at 450 MHz, ASAP7 slow corner, before placement | 0 ps or more | not measured on this RTL | `make synth` |
-| `.ci/run` wall time (lint, test and elaboration of both builds, then the mutants) | 10 minutes aimed for lint, test and elaboration | about 26 minutes on 8 cores and 45.5 minutes on 2 cores, measured on a loaded machine before the last merges (see the flow document) | `.ci/run` |
+| `.ci/run` wall time (lint, test and elaboration of both builds, then the mutants) | 10 minutes aimed for lint, test and elaboration | large build 16 min 37 s on 8 cores from an empty cache, on the final code. The whole run took about 26 minutes on 8 cores and 45.5 minutes on 2 cores on the code before the last merges, which added tests (see the flow document) | `.ci/run` |
 
 `make test` runs every unit testbench, the reference model's self-test, and 96 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`): 26 rows killed and two waived with their reasons. Two rows left the table because their lines were rewritten, so it holds 28 rows until a new draw adds two. `make model` checks the ordering rules with Rumur and catches each of its nine deliberate test bugs.
 
@@ -102,7 +102,7 @@ Targets not yet met or not measured:
 - The hot-table target is missed on the large build by the top-level program. Each hot gather touches every hot word once, so a hot line becomes temporal only if a later gather hits it within the same tour. Between two hot gathers the sparse gather allocates 64 lines, twice the buffer. The trace of a hot line (seed 1) shows it allocated as nontemporal, evicted 31 allocations later in the middle of the next sparse gather, and then read without allocating because the detection table marks it nontemporal. On the small build the next hot gather arrives while the previous sparse fills are still outstanding, so hot lines are hit before they can be evicted. Meeting the target on the large build needs a change of the victim choice or of where lines with no history are placed, which is a change of the architecture that needs its own review.
 - The large build's random gather reaches 0.655 elements per cycle against 0.85.
 - Setup timing of either build on this RTL, and hold, fast-corner and post-layout timing. `make synth` was last run whole on the small build before this RTL (+77 ps, 543,017 cells). Separate probes found the cross-lane engines' decode nets and the slot checks of three issue picks in one cycle to be the likely failing paths. The memory limit of the flow stays raised for `make synth` until a synthesis run confirms that no array past it remains outside the macro wrappers.
-- The 10-minute aim for lint, test and elaboration. It took about 12 minutes on 8 cores and 21 minutes on 2 cores.
+- The 10-minute aim for lint, test and elaboration. The large build alone took 16 min 37 s on 8 cores from an empty cache. The whole `.ci/run` has not been timed on 2 cores since the last merges roughly tripled the top-level runs, so a 2-core machine may come close to CI's 120-minute limit.
 - The mutant table holds 28 rows, not 30, until a new draw replaces the two rows whose lines are gone.
 
 Weaknesses:
