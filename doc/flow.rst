@@ -101,7 +101,8 @@ execution testbenches), and the mutants into one testbench build each.
 These figures were taken before the execution cluster, the load-store unit's
 new accesses and the new top-level programs were merged, which took the list
 from 27 to 96 top-level runs per build and added three testbenches. On the
-merged code, ``.ci/run`` reported 16 min 37 s for the large build on 8 cores
+merged code, ``.ci/run`` reported 16 min 37 s for the large build and 4 min 50 s
+for the small build on 8 cores
 from an empty cache. The 2-core run has not been repeated on it.
 
 Lint
