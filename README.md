@@ -78,7 +78,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat) | 1.000 and 1.000 lines per cycle large, 0.250 and 0.251 small | `make test` (`unit-vlsu`) |
 | Lane cells, small build, before the SIMD datapath rewrite | for information | 74,079 cells | `make synth BUILD=small SYNTH_TOP=kok_lane` |
 | Setup slack at 450 MHz, ASAP7 slow corner, before placement | 0 ps or more | not measured on this RTL | `make synth` |
-| `.ci/run` wall time (lint, test and elaboration of both builds, then the mutants) | 10 minutes aimed for lint, test and elaboration | large build 16 min 37 s and small build 4 min 50 s on 8 cores from an empty cache, on the final code. The whole run took about 26 minutes on 8 cores and 45.5 minutes on 2 cores on the code before the last merges, which added tests (see the flow document) | `.ci/run` |
+| `.ci/run` wall time (lint, test and elaboration of both builds, then the mutants) | 10 minutes aimed for lint, test and elaboration | 32 min 11 s in all on 8 cores from an empty cache on the final code (large build 16 min 37 s, small build 4 min 50 s, mutants 10 min 43 s). The whole run took about 26 minutes on 8 cores and 45.5 minutes on 2 cores on the code before the last merges, which added tests (see the flow document) | `.ci/run` |
 
 `make test` runs every unit testbench, the reference model's self-test, and 96 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`): 26 rows killed and two waived with their reasons. Two rows left the table because their lines were rewritten, so it holds 28 rows until a new draw adds two. `make model` checks the ordering rules with Rumur and catches each of its nine deliberate test bugs.
 
