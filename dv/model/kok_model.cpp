@@ -768,7 +768,7 @@ Response Model::exec_arith(const Dispatch& d, const Decoded& op) {
   // whole-register move ignores vtype
   if (op.kind == Kind::kWholeMove) {
     unsigned count = vs1 + 1;
-    if (!unmasked || (count & (count - 1)) != 0 || d.vstart != 0) return illegal(d);
+    if (!unmasked || count > 8 || (count & (count - 1)) != 0 || d.vstart != 0) return illegal(d);
     int emul = log2_of(count);
     if (!aligned(vd, emul) || !aligned(vs2, emul)) return illegal(d);
     std::vector<uint8_t> source = regs_;

@@ -658,6 +658,380 @@ void test_memory_forms(unsigned vlen) {
   check(is_illegal(b.model.execute(d), d), "masked vlm.v is reserved" + tag);
 }
 
+// CROSS-LANE
+// Permutations, reductions and mask operations worked by hand from RVV 1.0
+void test_cross_lane(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  b.model.set_full_isa(true);
+  const unsigned vlmax16 = vlen / 16;
+  auto load_ramp = [&](unsigned reg, unsigned sew, unsigned count, uint64_t step) {
+    for (unsigned i = 0; i < count; ++i) b.set_elem(reg, sew, i, (i + 1) * step);
+  };
+
+  // vrgather.vv at SEW 16: indices at and past VLMAX read zero
+  load_ramp(8, 16, vlmax16, 0x0101);
+  b.fill_reg(16, 0xee);
+  b.set_elem(12, 16, 0, 2);
+  b.set_elem(12, 16, 1, 0);
+  b.set_elem(12, 16, 2, vlmax16);
+  b.set_elem(12, 16, 3, 0xffff);
+  b.set_elem(12, 16, 4, vlmax16 - 1);
+  kok::Dispatch d = dispatch(opv(0x0c, true, 8, 12, OPIVV, 16), vtype(16, 0), 5);
+  kok::Response r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 16, 0) == 0x0303 && b.elem(16, 16, 1) == 0x0101 && b.elem(16, 16, 2) == 0 &&
+            b.elem(16, 16, 3) == 0 && b.elem(16, 16, 4) == ((vlmax16 * 0x0101) & 0xffff) &&
+            b.elem(16, 16, 5) == 0xeeee,
+        "vrgather.vv indices past VLMAX" + tag);
+
+  // vrgather.vx takes the whole of rs1, not its low SEW bits
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x0c, true, 8, 1, OPIVX, 16), vtype(8, 0), 4, (1ull << 63) + 1);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 8, 0) == 0 && b.elem(16, 8, 3) == 0 && b.elem(16, 8, 4) == 0xee,
+        "vrgather.vx with rs1 2^63 + 1" + tag);
+  d = dispatch(opv(0x0c, true, 8, 1, OPIVX, 16), vtype(8, 0), 4, vlen / 8 - 1);
+  b.model.execute(d);
+  check(b.elem(16, 8, 2) == b.elem(8, 8, vlen / 8 - 1), "vrgather.vx at VLMAX - 1" + tag);
+
+  // vrgather.vi 31 at SEW 64 and LMUL 1 is past VLMAX on both builds
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x0c, false, 8, 31, OPIVI, 16), vtype(64, 0), vlen / 64);
+  b.set_reg(0, {0x05});
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 64, 0) == 0 && b.elem(16, 64, 1) == 0xeeeeeeeeeeeeeeeeull && b.elem(16, 64, 2) == 0,
+        "masked vrgather.vi 31 at SEW 64" + tag);
+
+  // vrgatherei16 at SEW 64 reads 16-bit indices
+  b.fill_reg(16, 0xee);
+  b.set_elem(12, 16, 0, 1);
+  b.set_elem(12, 16, 1, 0x8000);
+  d = dispatch(opv(0x0e, true, 8, 12, OPIVV, 16), vtype(64, 0), 2);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 64, 0) == b.elem(8, 64, 1) && b.elem(16, 64, 1) == 0, "vrgatherei16 at SEW 64" + tag);
+
+  // slides
+  load_ramp(8, 16, vlmax16, 1);
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x0e, true, 8, 1, OPIVX, 16), vtype(16, 0), 6, 2);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 16, 1) == 0xeeee && b.elem(16, 16, 2) == 1 && b.elem(16, 16, 5) == 4 &&
+            b.elem(16, 16, 6) == 0xeeee,
+        "vslideup.vx 2 keeps the elements below the offset" + tag);
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x0f, true, 8, 1, OPIVX, 16), vtype(16, 0), vlmax16, vlmax16 - 1);
+  b.model.execute(d);
+  check(b.elem(16, 16, 0) == vlmax16 && b.elem(16, 16, 1) == 0 && b.elem(16, 16, vlmax16 - 1) == 0,
+        "vslidedown.vx VLMAX - 1 zeroes past the source" + tag);
+  d = dispatch(opv(0x0f, true, 8, 1, OPIVX, 16), vtype(16, 0), 3, ~0ull);
+  b.model.execute(d);
+  check(b.elem(16, 16, 0) == 0 && b.elem(16, 16, 2) == 0, "vslidedown.vx 2^64 - 1" + tag);
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x0e, true, 8, 1, 6, 16), vtype(32, 0), 3, 0x1122334455667788ull);
+  b.model.execute(d);
+  check(b.elem(16, 32, 0) == 0x55667788 && b.elem(16, 32, 1) == b.elem(8, 32, 0) && b.elem(16, 32, 3) == 0xeeeeeeee,
+        "vslide1up.vx at SEW 32" + tag);
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x0f, true, 8, 1, 6, 16), vtype(32, 0), 3, 0x1122334455667788ull);
+  b.model.execute(d);
+  check(b.elem(16, 32, 0) == b.elem(8, 32, 1) && b.elem(16, 32, 2) == 0x55667788 && b.elem(16, 32, 3) == 0xeeeeeeee,
+        "vslide1down.vx puts rs1 at vl - 1" + tag);
+
+  // vcompress packs the selected elements and leaves the rest
+  b.fill_reg(16, 0xee);
+  b.set_reg(4, {0x16});
+  d = dispatch(opv(0x17, true, 8, 4, OPMVV, 16), vtype(16, 0), 5);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 16, 0) == 2 && b.elem(16, 16, 1) == 3 && b.elem(16, 16, 2) == 5 &&
+            b.elem(16, 16, 3) == 0xeeee,
+        "vcompress.vm" + tag);
+
+  // vredsum with vd inside the vs2 group reads vs2 as it was
+  for (unsigned i = 0; i < 2 * vlmax16; ++i) b.set_elem(8, 16, i, i + 1);
+  b.set_elem(20, 16, 0, 1000);
+  d = dispatch(opv(0x00, true, 8, 20, OPMVV, 9), vtype(16, 1), 2 * vlmax16);
+  r = b.model.execute(d);
+  uint64_t n = 2 * vlmax16;
+  check(is_done(r) && b.elem(9, 16, 0) == ((1000 + n * (n + 1) / 2) & 0xffff) && b.elem(9, 16, 1) == vlmax16 + 2,
+        "vredsum into its own vs2 group" + tag);
+
+  // masked reductions: every element off gives vs1[0], vl 0 writes nothing
+  b.set_reg(0, {0x00});
+  b.set_elem(20, 32, 0, 0x12345678);
+  b.fill_reg(21, 0xee);
+  d = dispatch(opv(0x07, false, 8, 20, OPMVV, 21), vtype(32, 0), 8);
+  b.model.execute(d);
+  check(b.elem(21, 32, 0) == 0x12345678 && b.elem(21, 32, 1) == 0xeeeeeeee, "vredmax with every element off" + tag);
+  b.fill_reg(21, 0xee);
+  d = dispatch(opv(0x07, true, 8, 20, OPMVV, 21), vtype(32, 0), 0);
+  b.model.execute(d);
+  check(b.elem(21, 32, 0) == 0xeeeeeeee, "vredmax at vl 0" + tag);
+  b.set_reg(0, {0x0f});
+  b.set_elem(20, 8, 0, 0x44);
+  d = dispatch(opv(0x00, false, 8, 20, OPMVV, 0), vtype(8, 0), 8);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(0, 8, 0) == 0x47, "masked vredsum into v0 is legal" + tag);
+
+  // vwredsum sign-extends SEW 8 elements into a 16-bit sum
+  b.set_reg(10, {0xff, 0xff, 0x80});
+  b.set_elem(20, 16, 0, 0x0100);
+  d = dispatch(opv(0x31, true, 10, 20, OPIVV, 21), vtype(8, 0), 3);
+  b.model.execute(d);
+  check(b.elem(21, 16, 0) == 0x007e, "vwredsum 256 - 1 - 1 - 128" + tag);
+  d = dispatch(opv(0x30, true, 10, 20, OPIVV, 21), vtype(8, 0), 3);
+  b.model.execute(d);
+  check(b.elem(21, 16, 0) == 0x037e, "vwredsumu 256 + 255 + 255 + 128" + tag);
+
+  // scalar results
+  b.set_reg(4, {0x00, 0x5a});
+  b.set_reg(0, {0xff, 0x0f});
+  d = dispatch(opv(0x10, true, 4, 0x10, OPMVV, 5), vtype(8, 0), 16);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_SCALAR && r.data == 4, "vcpop.m" + tag);
+  d = dispatch(opv(0x10, false, 4, 0x10, OPMVV, 5), vtype(8, 0), 16);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_SCALAR && r.data == 2, "masked vcpop.m" + tag);
+  d = dispatch(opv(0x10, true, 4, 0x11, OPMVV, 5), vtype(8, 0), 16);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_SCALAR && r.data == 9, "vfirst.m" + tag);
+  d = dispatch(opv(0x10, true, 4, 0x11, OPMVV, 5), vtype(8, 0), 9);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_SCALAR && r.data == ~0ull, "vfirst.m with no bit below vl" + tag);
+  d = dispatch(opv(0x10, true, 4, 0x10, OPMVV, 5), vtype(8, 0), 0);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_SCALAR && r.data == 0, "vcpop.m at vl 0" + tag);
+
+  // set-before, set-including and set-only first, and iota
+  b.set_reg(4, {0x00, 0x5a});
+  b.fill_reg(6, 0xcc);
+  d = dispatch(opv(0x14, true, 4, 1, OPMVV, 6), vtype(8, 0), 16);
+  b.model.execute(d);
+  check(b.elem(6, 16, 0) == 0x01ff && b.elem(6, 8, 2) == 0xcc, "vmsbf.m" + tag);
+  d = dispatch(opv(0x14, true, 4, 3, OPMVV, 6), vtype(8, 0), 16);
+  b.model.execute(d);
+  check(b.elem(6, 16, 0) == 0x03ff, "vmsif.m" + tag);
+  d = dispatch(opv(0x14, true, 4, 2, OPMVV, 6), vtype(8, 0), 16);
+  b.model.execute(d);
+  check(b.elem(6, 16, 0) == 0x0200, "vmsof.m" + tag);
+  b.set_reg(0, {0xff, 0xf5});
+  b.fill_reg(6, 0xcc);
+  d = dispatch(opv(0x14, false, 4, 1, OPMVV, 6), vtype(8, 0), 16);
+  b.model.execute(d);
+  check(b.elem(6, 16, 0) == 0x0dff, "masked vmsbf.m skips inactive bits" + tag);
+  b.fill_reg(16, 0xee);
+  d = dispatch(opv(0x14, false, 4, 0x10, OPMVV, 16), vtype(8, 0), 16);
+  b.model.execute(d);
+  check(b.elem(16, 8, 7) == 0 && b.elem(16, 8, 9) == 0xee && b.elem(16, 8, 10) == 0 && b.elem(16, 8, 12) == 0 &&
+            b.elem(16, 8, 13) == 1 && b.elem(16, 8, 14) == 1 && b.elem(16, 8, 15) == 2 && b.elem(16, 8, 16) == 0xee,
+        "masked viota.m counts active bits" + tag);
+
+  // whole-register moves ignore vtype and vl
+  b.fill_reg(24, 0x31);
+  b.fill_reg(25, 0x32);
+  d = dispatch(opv(0x27, true, 24, 1, OPIVI, 2), vtype(8, 0), 0);
+  d.vill = true;
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(2, 8, 0) == 0x31 && b.elem(3, 8, b.vlenb - 1) == 0x32, "vmv2r.v with vill set" + tag);
+
+  // reserved encodings and overlaps
+  struct {
+    uint32_t insn;
+    uint8_t vt;
+    const char* what;
+  } illegal_forms[] = {
+      {opv(0x0c, true, 8, 16, OPIVV, 16), vtype(16, 0), "vrgather.vv vd on vs1"},
+      {opv(0x0c, true, 8, 16, OPIVV, 8), vtype(16, 1), "vrgather.vv vd on the vs2 group"},
+      {opv(0x0c, true, 8, 3, OPIVI, 8), vtype(16, 0), "vrgather.vi vd on vs2"},
+      {opv(0x0e, true, 8, 12, OPIVV, 16), vtype(8, 3), "vrgatherei16 at EMUL 16"},
+      {opv(0x0e, true, 8, 11, OPIVV, 10), vtype(64, 1), "vrgatherei16 vd on its index"},
+      {opv(0x0e, true, 8, 1, OPIVI, 8), vtype(32, 1), "vslideup.vi vd on the vs2 group"},
+      {opv(0x0e, true, 8, 1, OPIVX, 8), vtype(32, 0), "vslideup.vx vd on vs2"},
+      {opv(0x0e, true, 8, 1, 6, 8), vtype(32, 0), "vslide1up.vx vd on vs2"},
+      {opv(0x0f, false, 8, 1, OPIVI, 0), vtype(32, 0), "masked vslidedown into v0"},
+      {opv(0x17, false, 8, 4, OPMVV, 16), vtype(16, 0), "masked vcompress"},
+      {opv(0x17, true, 8, 4, OPMVV, 8), vtype(16, 1), "vcompress vd on the vs2 group"},
+      {opv(0x17, true, 8, 16, OPMVV, 16), vtype(16, 0), "vcompress vd on vs1"},
+      {opv(0x14, true, 4, 0x10, OPMVV, 4), vtype(16, 0), "viota.m vd on vs2"},
+      {opv(0x14, true, 5, 0x10, OPMVV, 4), vtype(16, 1), "viota.m vs2 inside vd group"},
+      {opv(0x14, false, 4, 0x10, OPMVV, 0), vtype(16, 0), "masked viota.m into v0"},
+      {opv(0x14, true, 4, 1, OPMVV, 4), vtype(16, 0), "vmsbf.m vd on vs2"},
+      {opv(0x14, false, 4, 3, OPMVV, 0), vtype(16, 0), "masked vmsif.m into v0"},
+      {opv(0x00, true, 9, 1, OPMVV, 2), vtype(16, 1), "vredsum vs2 misaligned"},
+      {opv(0x31, true, 8, 1, OPIVV, 2), vtype(64, 0), "vwredsum at SEW 64"},
+      {opv(0x10, true, 4, 0x12, OPMVV, 5), vtype(8, 0), "VWXUNARY0 vs1 0x12"},
+      {opv(0x27, true, 24, 2, OPIVI, 2), vtype(8, 0), "vmv3r.v"},
+      {opv(0x27, true, 0, 15, OPIVI, 16), vtype(8, 0), "vmv16r.v"},
+      {opv(0x27, true, 0, 31, OPIVI, 0), vtype(8, 0), "vmv32r.v"},
+      {opv(0x27, true, 25, 1, OPIVI, 2), vtype(8, 0), "vmv2r.v vs2 misaligned"},
+      {opv(0x27, false, 24, 0, OPIVI, 2), vtype(8, 0), "masked vmv1r.v"},
+  };
+  for (const auto& form : illegal_forms) {
+    d = dispatch(form.insn, form.vt, 2);
+    check(is_illegal(b.model.execute(d), d), std::string(form.what) + " is illegal" + tag);
+  }
+  d = dispatch(opv(0x10, true, 4, 0x10, OPMVV, 5), vtype(8, 0), 16);
+  d.vstart = 1;
+  check(is_illegal(b.model.execute(d), d), "vcpop.m with vstart 1" + tag);
+  d = dispatch(opv(0x27, true, 24, 0, OPIVI, 2), vtype(8, 0), 16);
+  d.vstart = 1;
+  check(is_illegal(b.model.execute(d), d), "vmv1r.v with vstart 1" + tag);
+}
+
+// WIDENING, NARROWING AND EXTENSION
+void test_widen_narrow(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  b.model.set_full_isa(true);
+
+  // vwadd.vv -128 + -1, vwaddu.wv wraps at 16 bits
+  b.set_reg(9, {0x80, 0x7f});
+  b.set_reg(10, {0xff, 0x7f});
+  b.fill_reg(16, 0xee);
+  b.fill_reg(17, 0xee);
+  kok::Dispatch d = dispatch(opv(0x31, true, 9, 10, OPMVV, 16), vtype(8, 0), 2);
+  kok::Response r = b.model.execute(d);
+  check(is_done(r) && b.elem(16, 16, 0) == 0xff7f && b.elem(16, 16, 1) == 0x00fe && b.elem(16, 16, 2) == 0xeeee,
+        "vwadd.vv at SEW 8" + tag);
+  b.set_elem(12, 16, 0, 0xffff);
+  b.set_reg(10, {0x01});
+  d = dispatch(opv(0x34, true, 12, 10, OPMVV, 16), vtype(8, 0), 1);
+  b.model.execute(d);
+  check(b.elem(16, 16, 0) == 0, "vwaddu.wv wraps" + tag);
+
+  // vwmaccsu: signed vs1 times unsigned vs2
+  b.set_elem(16, 32, 0, 5);
+  b.set_elem(9, 16, 0, 0xffff);
+  b.set_elem(10, 16, 0, 0xffff);
+  d = dispatch(opv(0x3f, true, 9, 10, OPMVV, 16), vtype(16, 0), 1);
+  b.model.execute(d);
+  check(b.elem(16, 32, 0) == static_cast<uint32_t>(5 - 65535), "vwmaccsu.vv -1 * 65535 + 5" + tag);
+
+  // narrowing shift and clips at SEW 8 from 16-bit sources
+  b.set_elem(12, 16, 0, 0x0ff8);
+  b.set_elem(12, 16, 1, 0x8000);
+  b.set_elem(12, 16, 2, 0x0017);
+  b.fill_reg(20, 0xee);
+  d = dispatch(opv(0x2e, true, 12, 4, OPIVI, 20), vtype(8, 0), 3);
+  r = b.model.execute(d);
+  check(r.kind == kok::RESP_DONE && r.vxsat && b.elem(20, 8, 0) == 0xff && b.elem(20, 8, 1) == 0xff &&
+            b.elem(20, 8, 2) == 0x01,
+        "vnclipu.wi 4 under rnu saturates" + tag);
+  d.vxrm = 2;
+  r = b.model.execute(d);
+  check(r.vxsat && b.elem(20, 8, 0) == 0xff && b.elem(20, 8, 2) == 0x01, "vnclipu.wi 4 under rdn" + tag);
+  d = dispatch(opv(0x2e, true, 12, 4, OPIVI, 20), vtype(8, 0), 1);
+  d.vxrm = 2;
+  r = b.model.execute(d);
+  check(!r.vxsat && b.elem(20, 8, 0) == 0xff, "vnclipu.wi 4 under rdn fits" + tag);
+  d = dispatch(opv(0x2f, true, 12, 1, OPIVX, 20), vtype(8, 0), 3, 0x13);
+  d.vxrm = 3;
+  r = b.model.execute(d);
+  check(r.vxsat && b.elem(20, 8, 0) == 0x7f && b.elem(20, 8, 1) == 0x80 && b.elem(20, 8, 2) == 0x03,
+        "vnclip.wx shifts by the low 4 bits under rod" + tag);
+  d = dispatch(opv(0x2d, true, 12, 15, OPIVI, 20), vtype(8, 0), 2);
+  r = b.model.execute(d);
+  check(is_done(r) && b.elem(20, 8, 0) == 0x00 && b.elem(20, 8, 1) == 0xff, "vnsra.wi 15" + tag);
+
+  // extension by 8
+  b.set_reg(9, {0x80});
+  d = dispatch(opv(0x12, true, 9, 2, OPMVV, 16), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(16, 64, 0) == 0x80, "vzext.vf8" + tag);
+  d = dispatch(opv(0x12, true, 9, 3, OPMVV, 16), vtype(64, 0), 1);
+  b.model.execute(d);
+  check(b.elem(16, 64, 0) == 0xffffffffffffff80ull, "vsext.vf8" + tag);
+
+  // overlaps that RVV allows
+  struct {
+    uint32_t insn;
+    uint8_t vt;
+    bool legal;
+    const char* what;
+  } forms[] = {
+      {opv(0x31, true, 9, 12, OPMVV, 8), vtype(8, 0), true, "vwadd.vv vs2 in the high half of vd"},
+      {opv(0x31, true, 8, 12, OPMVV, 8), vtype(8, 0), false, "vwadd.vv vs2 in the low half of vd"},
+      {opv(0x31, true, 12, 9, OPMVV, 8), vtype(8, 0), true, "vwadd.vv vs1 in the high half of vd"},
+      {opv(0x31, true, 8, 12, OPMVV, 8), vtype(8, -1), false, "vwadd.vv at mf2 over its source"},
+      {opv(0x34, true, 8, 8, OPMVV, 8), vtype(8, 0), false, "vwaddu.wv vs1 in the low half of vd"},
+      {opv(0x34, true, 8, 9, OPMVV, 8), vtype(8, 0), true, "vwaddu.wv vs1 in the high half of vd"},
+      {opv(0x2c, true, 8, 1, OPIVI, 8), vtype(8, 0), true, "vnsrl.wi vd in the low half of vs2"},
+      {opv(0x2c, true, 8, 1, OPIVI, 9), vtype(8, 0), false, "vnsrl.wi vd in the high half of vs2"},
+      {opv(0x2e, true, 8, 1, OPIVI, 9), vtype(8, 0), false, "vnclipu.wi vd in the high half of vs2"},
+      {opv(0x12, true, 9, 6, OPMVV, 8), vtype(16, 1), true, "vzext.vf2 source in the high half"},
+      {opv(0x12, true, 8, 6, OPMVV, 8), vtype(16, 1), false, "vzext.vf2 source in the low half"},
+      {opv(0x12, true, 8, 6, OPMVV, 8), vtype(16, 0), false, "vzext.vf2 at LMUL 1 over its source"},
+      {opv(0x31, false, 8, 12, OPMVV, 0), vtype(8, 0), false, "masked vwadd.vv into v0"},
+      // EEW above 64 or EMUL above 8
+      {opv(0x31, true, 8, 12, OPMVV, 16), vtype(64, 0), false, "vwadd.vv at SEW 64"},
+      {opv(0x2c, true, 8, 1, OPIVI, 16), vtype(64, 0), false, "vnsrl.wi at SEW 64"},
+      {opv(0x31, true, 8, 12, OPMVV, 16), vtype(8, 3), false, "vwadd.vv at LMUL 8"},
+      {opv(0x2f, true, 8, 1, OPIVI, 16), vtype(8, 3), false, "vnclip.wi at LMUL 8"},
+      {opv(0x12, true, 8, 3, OPMVV, 16), vtype(32, 0), false, "vsext.vf8 at SEW 32"},
+      {opv(0x12, true, 8, 7, OPMVV, 16), vtype(8, 0), false, "vsext.vf2 at SEW 8"},
+      {opv(0x12, true, 8, 5, OPMVV, 16), vtype(16, -2), false, "vsext.vf4 at SEW 16"},
+      {opv(0x31, true, 8, 12, OPMVV, 16), vtype(32, 2), true, "vwadd.vv at SEW 32 and LMUL 4"},
+  };
+  for (const auto& form : forms) {
+    b.fill_reg(0, 0xff);
+    d = dispatch(form.insn, form.vt, 1);
+    r = b.model.execute(d);
+    bool ok = form.legal ? r.kind == kok::RESP_DONE : is_illegal(r, d);
+    check(ok, std::string(form.what) + (form.legal ? " is legal" : " is illegal") + tag);
+  }
+}
+
+// SEGMENT FORMS
+// Strided and indexed segments of every field count address field f of
+// segment i at base + offset(i) + f * EEW / 8.
+void test_segment_forms(unsigned vlen) {
+  const std::string tag = " vlen " + std::to_string(vlen);
+  Bench b(vlen);
+  map_pages(b);
+  b.model.set_full_isa(true);
+  const uint64_t base = 0x80020000;
+  for (unsigned i = 0; i < 4096; ++i) b.mem.bytes[base + i] = static_cast<uint8_t>(i * 11 + 3);
+
+  for (unsigned fields = 2; fields <= 8; ++fields) {
+    // strided, EEW 16, stride 40 bytes
+    kok::Dispatch d = dispatch(vmem(false, 16, 8, true, 11, 2, fields), vtype(16, 0), 3, base + 2);
+    d.rs2 = 40;
+    kok::Response r = b.model.execute(d);
+    bool ok = is_done(r);
+    for (unsigned f = 0; f < fields; ++f)
+      for (unsigned i = 0; i < 3; ++i) ok = ok && b.elem(8 + f, 16, i) == b.mem.read_bytes(base + 2 + 40 * i + 2 * f, 2);
+    check(ok, "vlsseg" + std::to_string(fields) + "e16" + tag);
+
+    // unordered indexed, EEW 8 indices, SEW 32 data
+    b.set_reg(2, {0x30, 0x00, 0x81});
+    d = dispatch(vmem(false, 8, 8, true, 2, 1, fields), vtype(32, 0), 3, base + 0x100);
+    r = b.model.execute(d);
+    ok = is_done(r);
+    const unsigned offsets[] = {0x30, 0x00, 0x81};
+    for (unsigned f = 0; f < fields; ++f)
+      for (unsigned i = 0; i < 3; ++i)
+        ok = ok && b.elem(8 + f, 32, i) == b.mem.read_bytes(base + 0x100 + offsets[i] + 4 * f, 4);
+    check(ok, "vluxseg" + std::to_string(fields) + "ei8 at SEW 32" + tag);
+
+    // ordered indexed store writes the same bytes back
+    unsigned writes = b.mem.writes;
+    d = dispatch(vmem(true, 8, 8, true, 2, 3, fields), vtype(32, 0), 3, base + 0x100);
+    r = b.model.execute(d);
+    check(is_done(r) && b.mem.writes - writes == 3 * fields * 4, "vsoxseg" + std::to_string(fields) + "ei8" + tag);
+  }
+
+  // EMUL times fields at the limit of 8, and a fractional EMUL with 8 fields
+  kok::Dispatch d = dispatch(vmem(false, 32, 8, true, 0, 0, 2), vtype(32, 2), 4, base);
+  check(is_done(b.model.execute(d)), "vlseg2e32 at EMUL 4" + tag);
+  d = dispatch(vmem(false, 8, 8, true, 0, 0, 8), vtype(16, 0), 4, base);
+  check(is_done(b.model.execute(d)), "vlseg8e8 at EMUL 1/2" + tag);
+  d = dispatch(vmem(false, 16, 8, true, 11, 2, 5), vtype(16, 1), 4, base);
+  check(is_illegal(b.model.execute(d), d), "vlsseg5e16 at EMUL 2" + tag);
+  d = dispatch(vmem(false, 8, 8, true, 9, 1, 3), vtype(32, 0), 4, base);
+  check(is_illegal(b.model.execute(d), d), "vluxseg3 over its index" + tag);
+  d = dispatch(vmem(false, 8, 26, true, 2, 3, 7), vtype(32, 0), 4, base);
+  check(is_illegal(b.model.execute(d), d), "vloxseg7 past v31" + tag);
+}
+
 // Random masked vadd.vv against a direct computation
 void test_random(unsigned vlen, unsigned seed) {
   Bench b(vlen);
@@ -832,6 +1206,9 @@ int main(int argc, char** argv) {
     test_illegal(vlen);
     test_memory(vlen);
     test_memory_forms(vlen);
+    test_cross_lane(vlen);
+    test_widen_narrow(vlen);
+    test_segment_forms(vlen);
     test_random(vlen, seed);
   }
   std::printf("selftest: %u passed, %u failed\n", passed, failed);
