@@ -279,7 +279,13 @@ void Harness::drive_inputs() {
   top_->dispatch_epoch = slot_.epoch;
 
   // RESPONSE
-  resp_ready_ = !in_reset_ && !chance(options_.backpressure);
+  // A response offered in this cycle for the first time may be held back for
+  // a whole stall, so the unit must keep it and go on working behind it.
+  bool new_offer = !in_reset_ && top_->resp_valid && !held_.resp;
+  if (in_reset_) resp_stall_until_ = 0;
+  if (new_offer && options_.resp_stall_cycles > 0 && chance(options_.resp_stall_rate))
+    resp_stall_until_ = cycle_ + options_.resp_stall_cycles;
+  resp_ready_ = !in_reset_ && cycle_ >= resp_stall_until_ && !chance(options_.backpressure);
   top_->resp_ready = resp_ready_;
 
   // MMU

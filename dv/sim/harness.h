@@ -26,6 +26,8 @@ struct Options {
   std::string vcd;
   unsigned latency = 40;
   double backpressure = 0.0;
+  double resp_stall_rate = 0.0;  // share of responses held back on arrival
+  unsigned resp_stall_cycles = 0;
   uint64_t seed = 1;
   bool step = false;
   uint64_t max_cycles = 5000000;
@@ -169,6 +171,7 @@ class Harness {
   uint64_t mmu_answer_at_ = 0;
   Walk mmu_walk_{};
   bool resp_ready_ = false;
+  uint64_t resp_stall_until_ = 0;  // resp_ready held low before this cycle
   bool mmu_req_ready_ = false;
   unsigned counter_index_ = 7;  // CNT_JOINS, sampled every cycle for the regions
 

@@ -14,6 +14,7 @@ void usage() {
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
       "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-of N:M] [--mark-min-read N:F]\n"
       "               [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
+      "               [--resp-stall P:N]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
@@ -86,6 +87,12 @@ int main(int argc, char** argv) {
       options.latency = unsigned(n);
     } else if (name == "--backpressure") {
       ok = probability(value, options.backpressure) && options.backpressure < 1;
+    } else if (name == "--resp-stall") {
+      // P:N, the share of responses held and the cycles each is held
+      const char* colon = std::strchr(value, ':');
+      ok = colon != nullptr && probability(std::string(value, colon).c_str(), options.resp_stall_rate) &&
+           number(colon + 1, n) && n >= 1 && n <= 100000;
+      options.resp_stall_cycles = unsigned(n);
     } else if (name == "--seed") {
       ok = number(value, options.seed);
     } else if (name == "--mode") {
