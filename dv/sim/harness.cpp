@@ -729,7 +729,8 @@ bool Harness::dispatch_event(size_t index) {
   // The core waits for a trap or a fault-only-first response before going on.
   for (auto& p : pending_)
     if (p.event != SIZE_MAX && (log_.events[p.event].trap || p.model.kind == RESP_TRAP ||
-                                is_fault_only_first(log_.events[p.event].insn)))
+                                is_fault_only_first(log_.events[p.event].insn) ||
+                                (options_.scalar_wait && p.model.kind == RESP_SCALAR)))
       return false;
   if (must_compare_) return false;
   if (!invalidates_.empty()) return false;

@@ -28,6 +28,7 @@ struct Options {
   double backpressure = 0.0;
   double resp_stall_rate = 0.0;  // share of responses held back on arrival
   unsigned resp_stall_cycles = 0;
+  bool scalar_wait = false;  // nothing is dispatched while a scalar result is owed
   uint64_t seed = 1;
   bool step = false;
   uint64_t max_cycles = 5000000;

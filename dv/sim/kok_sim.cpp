@@ -14,7 +14,7 @@ void usage() {
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
       "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-of N:M] [--mark-min-read N:F]\n"
       "               [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
-      "               [--resp-stall P:N]\n"
+      "               [--resp-stall P:N] [--scalar-wait]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
@@ -59,6 +59,10 @@ int main(int argc, char** argv) {
     }
     if (name == "--keep-going") {
       options.keep_going = true;
+      continue;
+    }
+    if (name == "--scalar-wait") {
+      options.scalar_wait = true;
       continue;
     }
     if (name == "--full-isa") {

@@ -103,7 +103,7 @@ class Generator:
         store = rng.random() < 0.4
         eew = rng.choice(SEWS)
         emul = eew.bit_length() - self.sew.bit_length() + self.lmul
-        fields = rng.choice([1, 1, 1, 2, 3, 4])
+        fields = rng.choice([1, 1, 1, 2, 3, 4, 5, 6, 7, 8])
         if emul < -3 or emul > 3 or fields * regs(emul) > 8:
             return
         vd = self.group(fields * regs(emul))
@@ -129,7 +129,7 @@ class Generator:
         ieew = rng.choice(SEWS)
         iemul = ieew.bit_length() - self.sew.bit_length() + self.lmul
         emul = self.lmul
-        fields = rng.choice([1, 1, 1, 2, 3, 4, 8])
+        fields = rng.choice([1, 1, 1, 2, 3, 4, 5, 6, 7, 8])
         if iemul < -3 or iemul > 3 or fields * regs(emul) > 8:
             return
         sew, lmul, avl = self.sew, self.lmul, self.avl

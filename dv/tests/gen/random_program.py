@@ -405,8 +405,11 @@ class Generator:
                 self.emit(f"andi t3, {x}, 127")
                 self.emit(f"vslideup.vx v{vd}, v{vs2}, t3{suffix}")
             elif choice == 3:
-                self.emit(f"andi t3, {x}, 255")
-                self.emit(f"vslidedown.vx v{vd}, v{vs2}, t3{suffix}")
+                index = x
+                if rng.random() < 0.75:
+                    self.emit(f"andi t3, {x}, 255")
+                    index = "t3"
+                self.emit(f"vslidedown.vx v{vd}, v{vs2}, {index}{suffix}")
             elif choice == 4:
                 self.emit(f"vslide1up.vx v{vd}, v{vs2}, {x}{suffix}")
             elif choice == 5:
@@ -421,8 +424,12 @@ class Generator:
             if choice == 0:
                 self.emit(f"vrgather.vv v{vd}, v{vs2}, v{self.group(lmul, allow_v0=True)}{suffix}")
             elif choice == 1:
-                self.emit(f"andi t3, {x}, 63")
-                self.emit(f"vrgather.vx v{vd}, v{vs2}, t3{suffix}")
+                # mostly small indices, sometimes the whole 64-bit register
+                index = x
+                if rng.random() < 0.75:
+                    self.emit(f"andi t3, {x}, 63")
+                    index = "t3"
+                self.emit(f"vrgather.vx v{vd}, v{vs2}, {index}{suffix}")
             elif choice == 2:
                 self.emit(f"vrgather.vi v{vd}, v{vs2}, {rng.randrange(32)}{suffix}")
             else:
