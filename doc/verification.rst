@@ -26,6 +26,7 @@ The harness follows the core's rules of the interface specification:
 
 - A random gap of zero to four cycles is left between dispatches.
 - After a fault-only-first load, or an instruction that traps on Spike or in the model, nothing more is dispatched until its response. After a trap response the harness goes on with the next instruction of the log, as a handler that skips the instruction would.
+- After an instruction that returns a scalar (``vmv.x.s``, ``vcpop.m``, ``vfirst.m``), later vector instructions are dispatched at once, with the x register values from the log, so the unit works on behind a scalar result that is still owed. With ``--scalar-wait`` nothing is dispatched until that response, as for a core that uses the result in its next instruction.
 - The epoch bit flips when a trap response is accepted. After an instruction that the model predicts to trap, one or two younger instructions from later in the log are sometimes offered with the old epoch (``--no-wrong-path`` turns this off). They must have no effect and get no response. ``dispatch_ready`` must be low in every cycle in which a trap response is offered, so such an instruction is never accepted together with the trap response.
 - A scalar store waits for the responses of the older vector memory instructions, and then until ``status_loads_pending`` and ``status_stores_pending`` are both low in a cycle after the last of those responses. The harness does not track which addresses overlap, so it waits for every older vector memory instruction. The store is then applied to memory, and its line address is sent on the invalidate port before the next vector instruction.
 - Before a vector memory instruction whose ``satp``, privilege mode, SUM or MXR differs from the MMU's, and after ``sfence.vma``, the harness waits until the unit is idle and sends a flush.
@@ -118,6 +119,8 @@ Memory and MMU models
 
 The AXI subordinate returns the first R beat or the B response no earlier than ``--l2-latency`` cycles after AR or AW. Among reads whose latency has elapsed, it picks one at random for every beat, so reads of different IDs return out of order and, on the small build, interleave. B responses come in order. ``--backpressure`` is the probability that AWREADY, WREADY, ARREADY, ``resp_ready`` and ``mmu_req_ready`` are low in a cycle, and that a new R beat or B response is held back.
 
+``--resp-stall P:N`` stalls the response port alone. When a response is offered for the first time, ``resp_ready`` is held low for the next N cycles with probability P, on top of any ``--backpressure``. The unit must hold the response and its fields for the whole stall and keep accepting younger instructions until its own queues fill. The cross-lane programs use it on ``vcpop.m`` and ``vfirst.m``, and ``stream`` on ``vmv.x.s``.
+
 Error injection works per line, so that the reference model can see the same memory. With ``--rerr-rate`` P, a fraction P of lines answer every read with SLVERR and random data, and the model reads zeros from them. With ``--werr-rate`` P, a fraction P of lines answer every write with SLVERR and keep their old contents, and the model's writes to them are dropped. Spike's values no longer apply once the model has touched such a line or an error response has been sent, so the Spike checks stop there and the closing line says so.
 
 The MMU walks the program's own Sv39 tables in the AXI memory with the reference model's walker. It accepts a request when it has none outstanding and answers one to eight cycles later. ``--flush-rate`` P raises a flush, and separately an invalidate, with probability P in any cycle. Half of the invalidates are ``inval_all`` and half name the line of the latest AR, so they meet reads in flight and lines just filled.
@@ -173,6 +176,12 @@ Options
    * - ``--no-wrong-path``
      - off
      - Offer no younger instructions after a trap
+   * - ``--resp-stall P:N``
+     - none
+     - Hold ``resp_ready`` low for N cycles after a fraction P of the responses are first offered
+   * - ``--scalar-wait``
+     - off
+     - Dispatch nothing while a scalar result is owed
    * - ``--full-isa``
      - off
      - The model executes every Zve64x instruction it knows, so a program of instructions the unit does not execute yet fails on the unit's trap
@@ -242,6 +251,7 @@ The model follows these rules of the specification:
 - Tail and masked-off elements, and elements below ``vstart``, are left undisturbed whatever ``vta`` and ``vma`` say.
 - Elements are accessed in element order (segment, then field). An element that crosses a 4 KiB boundary is split, and each part is translated on its own. The first part that faults ends the instruction with ``vstart`` at that element and ``tval`` at the first byte of that part, after every earlier element has been performed.
 - A fault-only-first load that faults past element 0 returns ``RESP_VL``, and a fault at element 0 traps.
+- ``vrgather`` and ``vrgatherei16`` indices at or past VLMAX read zero, and the ``.vx`` index and slide offsets are the whole 64-bit ``rs1``. Reductions read every source before they write ``vd``, so ``vd`` may lie inside the ``vs2`` group or equal ``vs1``, and with ``vl`` = 0 they write nothing. Whole-register moves take one, two, four or eight registers, and the other counts are reserved.
 - An address whose bits 63 to 39 differ from bit 38 is a page fault without a walk.
 
 The walker follows the privileged specification for Sv39 with hardware A and D updates absent, as Spike does by default. A clear A bit, or a store to a page whose D bit is clear, is a page fault. ``readable`` is R (or X with MXR) and A, ``writable`` is W and D, and the U bit is checked against the privilege mode and SUM. In M mode, or with ``satp`` in Bare mode, the translation is the identity with 4 KiB pages. ``PhysMem::accessible`` marks physical holes, and a walk that reads a page table entry in a hole, or whose leaf maps a hole, gives an access fault.
@@ -251,7 +261,7 @@ The model already executes the rest of the Zve64x integer and fixed-point set: w
 Self-test and replay
 ~~~~~~~~~~~~~~~~~~~~
 
-``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are generated only in the ``rgen_widen`` streams, which are replayed among the test programs. The self-test also checks the element arithmetic against values worked by hand from RVV 1.0: rounding in each ``vxrm`` mode, averaging, saturation and ``vxsat``, ``vsmul``, the clips, high-half multiplies, multiply-adds, division by zero and overflow, widening with mixed signs, carries, compares and reduction steps.
+``make unit-model`` runs three checks and closes with one line that sums them. First ``dv/model/selftest.cpp`` checks the model against hand-computed cases at both VLENs: Sv39 walks (page sizes, A and D, U with and without SUM, MXR, reserved encodings, misaligned superpages, holes, M mode and Bare), every implemented arithmetic form, the illegal cases, unit-stride loads and stores with masks and ``vstart``, faults at a later element with the earlier elements kept, elements split across pages mapped apart, non-canonical addresses and fault-only-first trimming. A second group covers the other access forms with elements that straddle lines and pages, which Spike cannot check: strided loads and negative-stride stores, gathers with an index EEW below the data EEW, a gather fault on the second page of a split element, ordered scatters with repeated addresses, segment loads and stores that fault in field 1 of a segment, fault-only-first segments, whole-register accesses with ``vill`` set and from a nonzero ``vstart``, the ``evl`` of mask loads, and the illegal forms of index EMUL, segment overlap and field count. A third group, worked by hand from RVV 1.0, covers the cross-lane instructions (gather indices at and past VLMAX and a 64-bit ``.vx`` index, slides by VLMAX - 1 and by 2^64 - 1, compress, a reduction into its own ``vs2`` group, masked reductions with every element off, into v0 and at ``vl`` = 0, widening sums, ``vcpop.m`` and ``vfirst.m`` with and without a mask, the mask prefix operations and ``viota`` with inactive set bits, whole-register moves with ``vill`` set), widening, narrowing and extension (clips in two rounding modes with ``vxsat``, the overlaps that RVV allows and forbids, EEW above 64 and below 8), and strided and indexed segments of every field count with their illegal forms. A seeded part compares random masked ``vadd.vv`` against a direct computation. Then every top-level test program is replayed against its Spike log, as ``make tests-replay`` does. Last, four random programs of 1,500 steps drawn from the whole Zve64x integer and fixed-point set (``random_program.py --full``) are replayed with the full set accepted. They cover every arithmetic group named above and the strided, segment, whole-register, mask and fault-only-first accesses, with random ``vxrm``. Indexed accesses are covered by the random memory programs ``rmem_1`` to ``rmem_4`` (see Random programs), which are replayed among the test programs. ``vwmaccus`` and the ``.wx`` widening forms are generated only in the ``rgen_widen`` streams, which are replayed among the test programs. The self-test also checks the element arithmetic against values worked by hand from RVV 1.0: rounding in each ``vxrm`` mode, averaging, saturation and ``vxsat``, ``vsmul``, the clips, high-half multiplies, multiply-adds, division by zero and overflow, widening with mixed signs, carries, compares and reduction steps.
 
 ``kok_replay`` (``dv/model/replay.cpp``) replays a Spike log through the model. It loads the ELF, follows the x registers, vector CSRs, ``satp``, ``mstatus`` and privilege mode from the log, applies scalar stores to its memory, and executes every vector instruction on the model. For each one it compares the registers Spike wrote, the bytes stored, a scalar result and a trimmed ``vl``. An instruction that traps on Spike is found when the trap handler reads ``mepc``, and its cause, ``vstart`` and ``tval`` (read by the handler before ``mepc``) are compared with the model's trap. ``make tests-replay`` runs it on every test program.
 
@@ -379,6 +389,22 @@ Programs
      - Integer axpy on 4096 64-bit elements at LMUL 8, software-pipelined over two pairs of register groups, in region 1, which must reach 80% of the read-port bound (review rows 7 and 8)
    * - ``axpy_add``
      - The ``axpy`` kernel with ``vadd.vv`` in place of ``vmacc.vx``, for the figure of the load and store pipeline alone, with no target
+   * - ``xlu_gather``
+     - ``vrgather.vv``, ``.vx``, ``.vi`` and ``vrgatherei16`` at every SEW and LMUL, with indices past VLMAX and up to 2^64 - 1, masked with a tail, and at ``vl`` 0, 1 and VLMAX
+   * - ``xlu_slide``
+     - Slides up and down by 0, 1, VLMAX - 1, VLMAX, VLMAX + 5, 2^63 and 2^64 - 1, by immediates, and by one with a 64-bit scalar, at every SEW and LMUL, masked with a tail, at ``vl`` 0, 1 and VLMAX, and slides down in place
+   * - ``xlu_reduce``
+     - Every reduction and widening reduction at every SEW and LMUL, at ``vl`` 0, 1 and VLMAX, masked, with every element masked off, with ``vd`` inside the ``vs2`` group or equal to ``vs1``, and masked into v0
+   * - ``xlu_mask``
+     - ``vcpop.m``, ``vfirst.m`` and ``vmv.x.s`` whose results feed the next vector instructions, under response stalls, and ``vmsbf``, ``vmsif``, ``vmsof``, ``viota`` and ``vcompress`` at every SEW and several LMUL, at ``vl`` 0, 1 and VLMAX
+   * - ``xlu_illegal``
+     - The overlaps that RVV 1.0 forbids for gathers, slides up, compress, ``viota``, the mask prefix operations, widening and narrowing, masked destinations in v0, nonzero ``vstart``, EEW above 64 (SEW 64 widening and narrowing, memory widths with ``mew`` set), EMUL above 8 and EEW below 8, and whole-register moves of 3 and 16 registers, misaligned or masked. Every one must trap and change nothing
+   * - ``widen_all``
+     - Every widening, narrowing and extension form at every legal SEW and LMUL, masked with a tail, at ``vl`` 0, 1 and VLMAX, with the clips in each ``vxrm`` mode and ``vxsat`` read after each
+   * - ``segment_forms``
+     - Unit-stride, strided (forward, backward and zero stride) and ordered and unordered indexed segment loads and stores of every field count from 2 to 8, with EEW equal to and unlike SEW, fractional and grouped fields, masked, at ``vl`` 0, 3 and VLMAX
+   * - ``segment_page``
+     - Segment loads and stores of every form that cross from a mapped page into an unmapped one in the middle of a segment, including a masked load whose crossing segment is off and a load from a nonzero ``vstart``. The handler maps the page and the instruction resumes from ``vstart``
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rand_1`` to ``rand_8``
@@ -389,9 +415,9 @@ Random programs
 
 ``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
 
-With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` runs with ``--full-isa``.
+With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` runs with ``--full-isa``.
 
-``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields, whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
+``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
 
 Reference for each program
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,6 +474,6 @@ Two rows are waived, which is the limit, each with its reason in the table. ``M0
 Planned tests
 -------------
 
-The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The arithmetic cases that wait for their units are written in the same way: a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``), every pipe busy at once (``all_pipes``), the axpy figure (``axpy``), and every program of the arithmetic classes that the unit does not execute yet.
+The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce`` and ``xlu_mask``, ``widen_all`` and ``segment_forms`` wait for their units in the same way. ``xlu_illegal`` passes today, because the unit traps every instruction of a class it does not execute, and it checks the legality rules once the classes are enabled. The other arithmetic cases that wait for their units are a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``), every pipe busy at once (``all_pipes``), the axpy figure (``axpy``), and every program of the arithmetic classes that the unit does not execute yet.
 
 The program cannot make the free list hold exactly one register, so ``slide_pressure`` approaches that case with loads in flight and is not a proof of it.
