@@ -446,13 +446,15 @@ These were run on the model and the test programs alone, without RTL:
    * - Target
      - Result
    * - ``make unit-model BUILD=large``
-     - 282 self-test checks, 69 programs and 4 full-set programs, no failure
+     - 492 self-test checks, 77 programs and 4 full-set programs, no failure
    * - ``make unit-model BUILD=small``
-     - 282 self-test checks, 69 programs and 4 full-set programs, no failure
+     - 492 self-test checks, 77 programs and 4 full-set programs, no failure
 
 We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. Earlier runs found two faults of the RTL, both now fixed and covered by these programs: ``inval_ready`` high during register zeroing, and a loaded register freed one cycle before the issue unit had marked it written, which the issue checker assertion ``a_not_ready_early`` caught in the random programs together with stores of wrong data.
 
 With the load-store unit's strided, indexed, whole-register, mask and fault-only-first accesses and the new arithmetic classes in place, ``make test`` was run on both builds. Every line of ``tests.list`` passes except those in ``known_failing.list``, each of which stops at the unit's illegal-instruction trap on a class that is not built yet (segment accesses, widening and narrowing forms, slides, reductions, whole-register moves), or misses a figure that fails its run (``axpy``, ``chaining``). ``histogram``, ``hash_probe``, ``scatter_dup``, ``whole_reg``, ``mask_ldst``, ``gather_rate``, ``hot_table``, ``mul_div``, ``compare_mask``, ``all_pipes`` and the multiply, divide and mask random streams pass. The figures are in the README with the target that measured them.
+
+The cross-lane, widening and segment programs (``xlu_*``, ``widen_all``, ``segment_forms``, ``segment_page``) and the changed random streams were replayed against Spike at both VLENs with no mismatch. Spike agrees with RVV 1.0 on every case they contain, including ``vmv16r.v``, which it also takes as illegal. The model had let ``vmv16r.v`` and ``vmv32r.v`` through as 16- and 32-register moves, which the new self-test group caught and which is now fixed. Against the RTL on the small build every new program stops at the unit's illegal-instruction trap on its class, as ``known_failing.list`` says, except ``xlu_illegal``, which passes, and ``stream`` under response stalls, which passes. They were not run against the RTL of the large build.
 
 The first large-build run found that the strobe check counted every element of an indexed store, while the interface lets elements of one store to the same bytes of a line merge into one write. ``scatter_dup`` and ``histogram`` failed on that check alone, with data correct. The check now takes the bytes of each instruction once as its lower bound.
 
