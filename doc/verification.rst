@@ -454,7 +454,7 @@ We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``
 
 With the load-store unit's strided, indexed, whole-register, mask and fault-only-first accesses and the new arithmetic classes in place, ``make test`` was run on both builds. Every line of ``tests.list`` passes except those in ``known_failing.list``, each of which stops at the unit's illegal-instruction trap on a class that is not built yet (segment accesses, widening and narrowing forms, slides, reductions, whole-register moves), or misses a figure that fails its run (``axpy``, ``chaining``). ``histogram``, ``hash_probe``, ``scatter_dup``, ``whole_reg``, ``mask_ldst``, ``gather_rate``, ``hot_table``, ``mul_div``, ``compare_mask``, ``all_pipes`` and the multiply, divide and mask random streams pass. The figures are in the README with the target that measured them.
 
-The cross-lane, widening and segment programs (``xlu_*``, ``widen_all``, ``segment_forms``, ``segment_page``) and the changed random streams were replayed against Spike at both VLENs with no mismatch. Spike agrees with RVV 1.0 on every case they contain, including ``vmv16r.v``, which it also takes as illegal. The model had let ``vmv16r.v`` and ``vmv32r.v`` through as 16- and 32-register moves, which the new self-test group caught and which is now fixed. Against the RTL on the small build every new program stops at the unit's illegal-instruction trap on its class, as ``known_failing.list`` says, except ``xlu_illegal``, which passes, and ``stream`` under response stalls, which passes. They were not run against the RTL of the large build.
+The cross-lane, widening and segment programs (``xlu_*``, ``widen_all``, ``segment_forms``, ``segment_page``) and the changed random streams were replayed against Spike at both VLENs with no mismatch. Spike agrees with RVV 1.0 on every case they contain, including ``vmv16r.v``, which it also takes as illegal. The model had let ``vmv16r.v`` and ``vmv32r.v`` through as 16- and 32-register moves, which the new self-test group caught and which is now fixed. Against the RTL on the small build every new program stops at the unit's illegal-instruction trap on its class, as ``known_failing.list`` says, except ``xlu_illegal``, which passes, and ``stream`` under response stalls, which passes. They were not run against the RTL of the large build. With them, ``make test BUILD=small`` passes 63 of its 114 top-level runs and lists the other 51 as known failing, and every unit testbench and the model self-test pass.
 
 The first large-build run found that the strobe check counted every element of an indexed store, while the interface lets elements of one store to the same bytes of a line merge into one write. ``scatter_dup`` and ``histogram`` failed on that check alone, with data correct. The check now takes the bytes of each instruction once as its lower bound.
 
