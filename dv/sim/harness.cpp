@@ -8,6 +8,9 @@
 
 #include "Vkok_vpu.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #if VM_TRACE
 #include "verilated_vcd_c.h"
 #endif
@@ -190,6 +193,9 @@ Harness::~Harness() {
   if (vcd_) vcd_->close();
 #endif
   top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
 }
 
 bool Harness::poisoned(uint64_t line, uint64_t salt, double rate) const {

@@ -31,7 +31,7 @@ $(SIM_BIN): $(SIM_SOURCES) $(SIM_HEADERS) $(SIM_RTL) $(SIM_TB) dv/sim/sim.mk
 	@mkdir -p $(SIM_DIR)
 	@test -n "$(call sim_param,VLEN)" || { echo "sim: no VLEN in $(SIM_CFG)"; exit 1; }
 	verilator --cc --exe --build --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module kok_vpu --assert --trace \
+	  --top-module kok_vpu --assert --trace $(COVERAGE_SIM_FLAGS) \
 	  --x-assign unique --x-initial unique \
 	  --Mdir $(SIM_OBJ) -o $(abspath $(SIM_BIN)) \
 	  -f rtl/$(BUILD).f -f rtl/checks.f $(SIM_TB) \
