@@ -22,7 +22,10 @@ UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
 UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MAKEFILES))
 # Testbench models are compiled without optimisation, because their C++
 # builds take far longer than their runs.
-TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The coverage target sets COVERAGE_VERILATOR_FLAGS in the environment, on
+# a copy of the repository.
+COVERAGE_VERILATOR_FLAGS ?=
+TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(COVERAGE_VERILATOR_FLAGS)
 # Verilator's C++ builds go through ccache where it is installed, so a
 # mutant build recompiles only the modules it changes. Paths below the
 # repository are hashed relative to it, so the mutant copies share entries.
@@ -59,6 +62,14 @@ test:
 # MUTANTS
 mutants:
 	+@MAKE='$(MAKE)' python3 dv/mutants/run.py --build $(BUILD) --seed $(SEED)
+
+# COVERAGE
+# Line, branch and cover-point coverage of every unit testbench and
+# top-level test of one build, on a copy of the repository whose builds stay
+# apart from the test builds. It runs outside CI.
+.PHONY: coverage
+coverage:
+	+@BUILD='$(BUILD)' SEED='$(SEED)' MAKE='$(MAKE)' scripts/coverage.sh
 
 # MODEL CHECKING
 # Rumur models of the ordering rules, each with its deliberate test bugs.

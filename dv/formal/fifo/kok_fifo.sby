@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL kok_fifo.sv kok_fifo_formal.sv --top kok_fifo_formal
+prep -top kok_fifo_formal
+
+[files]
+rtl/common/kok_fifo.sv
+dv/formal/fifo/kok_fifo_formal.sv
