@@ -7,6 +7,7 @@ module kok_lbuf_mshr_check
     input logic [READ_IDS-1:0] valid,
     input logic [READ_IDS-1:0] open,
     input logic [READ_IDS-1:0] fill,
+    input logic [LINE_ADDR_W-1:0] line[READ_IDS],
     input logic                alloc_valid,
     input logic                free_valid,
     input logic                request_ready,
@@ -34,6 +35,24 @@ module kok_lbuf_mshr_check
   a_open_only_valid :
   assert property (@(posedge clk) disable iff (rst) (open & ~valid) == '0);
 
+  // Two entries open for joins never hold the same line, so a request
+  // joins exactly one read.
+  logic open_duplicate;
+
+  always_comb begin
+    open_duplicate = 1'b0;
+    for (int i = 0; i < READ_IDS; i++) begin
+      for (int j = i + 1; j < READ_IDS; j++) begin
+        if (valid[i] && open[i] && valid[j] && open[j] && line[i] == line[j]) begin
+          open_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_open_lines_distinct :
+  assert property (@(posedge clk) disable iff (rst) !open_duplicate);
+
   // Reset leaves no entry in use, open for joins or marked to allocate.
   a_reset_clears :
   assert property (@(posedge clk) ##1 $past(rst) |-> valid == '0 && open == '0 && fill == '0);
@@ -46,6 +65,7 @@ bind kok_lbuf_mshr kok_lbuf_mshr_check u_mshr_check (
     .valid          (valid),
     .open           (open),
     .fill           (fill),
+    .line           (line),
     .alloc_valid    (alloc_valid),
     .free_valid     (free_valid),
     .request_ready  (request_ready),
