@@ -71,6 +71,13 @@ mutants:
 coverage:
 	+@BUILD='$(BUILD)' SEED='$(SEED)' MAKE='$(MAKE)' scripts/coverage.sh
 
+# FORMAL
+# SymbiYosys proofs at small sizes, each with a deliberate test bug that it
+# must catch. They run outside CI.
+.PHONY: formal
+formal:
+	python3 dv/formal/run.py $(BUILD_DIR)/formal
+
 # MODEL CHECKING
 # Rumur models of the ordering rules, each with its deliberate test bugs.
 # They run outside CI.

@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+TIMEOUT = 1800
+
+# Each proof is one .sby file with its tasks. A harness that also runs in
+# Verilator names its top and the sources it needs beside the .sby files.
+PROOFS = {
+    "fifo": {
+        "sby": "dv/formal/fifo/kok_fifo.sby",
+        "tasks": ["prove", "cover"],
+        "simulate": "kok_fifo_formal",
+        "sim_sources": ["rtl/common/kok_fifo.sv", "rtl/check/kok_fifo_check.sv",
+                        "dv/formal/fifo/kok_fifo_formal.sv"],
+    },
+    "mshr": {
+        "sby": "dv/formal/mshr/kok_lbuf_mshr.sby",
+        "tasks": ["bmc", "cover"],
+        "simulate": None,
+        "sim_sources": [],
+    },
+}
+
+# Deliberate test bugs: each is written into a copy of one design file and
+# must make its proof fail.
+PLANTED = [
+    ("fifo", "prove", "pointer-skips-wrap", "rtl/common/kok_fifo.sv",
+     "return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;",
+     "return ptr + 1'b1;"),
+    ("mshr", "bmc", "join-ignores-line", "rtl/lbuf/kok_lbuf_mshr.sv",
+     "join_match[i]  = valid[i] && open[i] && (line[i] == lookup_line);",
+     "join_match[i]  = valid[i] && open[i] && (line[i] != lookup_line);"),
+]
+
+
+def sby_files(sby):
+    text = Path(sby).read_text()
+    section = text.split("[files]", 1)[1]
+    return [line.strip() for line in section.splitlines() if line.strip() and not line.startswith("[")]
+
+
+def sby_options(sby, task):
+    """Mode and depth of one task, for the report."""
+    mode, depth = None, None
+    for line in Path(sby).read_text().splitlines():
+        found = re.match(rf"^(?:{task}:\s*)?(mode|depth)\s+(\S+)$", line.strip())
+        if found and (line.strip().startswith(f"{task}:") or ":" not in line.split()[0]):
+            if found.group(1) == "mode":
+                mode = found.group(2)
+            else:
+                depth = found.group(2)
+    return mode, depth
+
+
+def run_sby(root, sby, task, prefix):
+    command = ["sby", "-f", "--prefix", str(prefix), sby, task]
+    try:
+        result = subprocess.run(command, cwd=root, capture_output=True, text=True, timeout=TIMEOUT,
+                                env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", ""
+    log = result.stdout + result.stderr
+    folder = Path(f"{prefix}_{task}")
+    for status in ("PASS", "FAIL", "ERROR", "UNKNOWN"):
+        if (folder / status).exists():
+            return status, log
+    return "ERROR", log
+
+
+def simulate(name, proof, out):
+    folder = out / f"sim-{name}"
+    build = subprocess.run(
+        ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         f"-DHARNESS={proof['simulate']}", "--top-module", "kok_formal_sim", "-Mdir", str(folder),
+         *proof["sim_sources"], "dv/formal/sim/kok_formal_sim.sv"],
+        capture_output=True, text=True)
+    if build.returncode != 0:
+        return False, build.stdout[-2000:] + build.stderr[-2000:]
+    run = subprocess.run([str(folder / "Vkok_formal_sim"), "+verilator+seed+1", "+cycles=200000"],
+                         capture_output=True, text=True)
+    text = run.stdout + run.stderr
+    return run.returncode == 0 and "formal-sim:" in text and "Assertion failed" not in text, text
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs and their deliberate bugs.")
+    parser.add_argument("out", type=Path)
+    parser.add_argument("--proofs", nargs="*", default=None)
+    args = parser.parse_args()
+
+    root = Path.cwd()
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    names = args.proofs or list(PROOFS)
+    passed, failed = 0, 0
+
+    def report(ok, text):
+        nonlocal passed, failed
+        passed += ok
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL'}   {text}", flush=True)
+
+    # PROOFS
+    for name in names:
+        proof = PROOFS[name]
+        for task in proof["tasks"]:
+            mode, depth = sby_options(proof["sby"], task)
+            status, log = run_sby(root, proof["sby"], task, out / name)
+            bound = "unbounded" if mode == "prove" else f"depth {depth}"
+            report(status == "PASS", f"{name} {task} ({mode}, {bound}): {status}")
+            if status != "PASS":
+                print("\n".join(log.splitlines()[-15:]))
+
+    # SIMULATION OF THE SAME PROPERTIES
+        if proof["simulate"]:
+            ok, log = simulate(name, proof, out)
+            report(ok, f"{name} in Verilator, 200000 random cycles")
+            if not ok:
+                print(log[-2000:])
+
+    # DELIBERATE BUGS
+    for name, task, label, path, old, new in PLANTED:
+        if name not in names:
+            continue
+        proof = PROOFS[name]
+        copy = out / f"bug-{label}"
+        if copy.exists():
+            shutil.rmtree(copy)
+        for source in sby_files(proof["sby"]) + [proof["sby"]]:
+            (copy / source).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy(root / source, copy / source)
+        target = copy / path
+        text = target.read_text()
+        if text.count(old) != 1:
+            report(False, f"{name} bug {label}: its line is not found once in {path}")
+            continue
+        target.write_text(text.replace(old, new))
+        status, _ = run_sby(copy, proof["sby"], task, copy / "run")
+        report(status == "FAIL", f"{name} bug {label} caught by {task}: {status}")
+
+    print(f"formal: {passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
