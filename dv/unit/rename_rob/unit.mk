@@ -24,10 +24,11 @@ unit-rename_rob: $(RENAME_ROB_DIR)/Vkok_rename_rob_tb
 	echo "unit-rename_rob: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-$(RENAME_ROB_DIR)/Vkok_rename_rob_tb: $(RENAME_ROB_SRCS) dv/unit/rename_rob/unit.mk
+$(RENAME_ROB_DIR)/Vkok_rename_rob_tb: $(RENAME_ROB_SRCS) dv/unit/common/kok_rename_rob_units.svh \
+		dv/unit/rename_rob/unit.mk
 	@mkdir -p $(RENAME_ROB_DIR)
 	verilator --binary --timing --assert $(TB_VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-		--x-initial unique --x-assign unique -j 2 \
+		--x-initial unique --x-assign unique -j 2 +incdir+dv/unit/common \
 		--top-module kok_rename_rob_tb -Mdir $(RENAME_ROB_DIR)/obj \
 		-o ../Vkok_rename_rob_tb $(RENAME_ROB_SRCS) > $(RENAME_ROB_DIR)/build.log 2>&1 \
 		|| (tail -n 40 $(RENAME_ROB_DIR)/build.log; exit 1)

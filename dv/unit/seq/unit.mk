@@ -3,7 +3,7 @@ SEED ?= 1
 
 SEQ_DIR := build/$(BUILD)/unit-seq
 SEQ_VFLAGS := --binary --timing --assert -j 2 $(TB_VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique
+	--x-initial unique --x-assign unique +incdir+dv/unit/common
 SEQ_RTL := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv -f rtl/common/sources.f \
 	-f rtl/if/sources.f -f rtl/seq/sources.f rtl/check/kok_fifo_check.sv -f rtl/seq/checks.f
 SEQ_TB := dv/unit/seq/seq_ref_pkg.sv dv/unit/seq/seq_stim_pkg.sv
