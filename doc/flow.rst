@@ -36,6 +36,18 @@ Targets
      - a surviving or timed-out mutant, a catching test that fails without
        a mutant, no joined row, more than two waivers, or a waiver without
        its reason
+   * - ``coverage``
+     - ``make test`` with Verilator line, branch and cover-point coverage
+       on a copy of the repository, then a merged report (see Coverage)
+     - a failing test, no coverage data, lines or branches of the RTL below
+       90%, a cover point of the test plan never hit, or an exclusion
+       without its reason
+   * - ``formal``
+     - the SymbiYosys proofs in ``dv/formal`` listed in
+       ``dv/formal/run.py``, the Verilator run of each harness that has one,
+       and each deliberate test bug on a copy of its design file
+     - a proof that does not pass, an assertion in the Verilator run, or a
+       deliberate bug that is not caught
    * - ``model``
      - the Rumur models in ``dv/murphi``, generated, compiled with
        ``-O2 -mcx16`` and run, then each deliberate test bug listed in
@@ -101,9 +113,41 @@ execution testbenches), and the mutants into one testbench build each.
 These figures were taken before the execution cluster, the load-store unit's
 new accesses and the new top-level programs were merged, which took the list
 from 27 to 96 top-level runs per build and added three testbenches. On the
-merged code, ``.ci/run`` reported 16 min 37 s for the large build and 4 min 50 s
-for the small build on 8 cores
-from an empty cache. The 2-core run has not been repeated on it.
+merged code, ``.ci/run`` reported 16 min 37 s for the large build, 4 min 50 s
+for the small build and 10 min 43 s for the mutants on 8 cores from an empty
+cache, 32 min 11 s in all.
+
+We then ran ``.ci/run`` on that code in a fresh clone with an empty home
+folder (so an empty ``ccache``), pinned to two cores with
+``taskset -c 0,1``. The other six cores ran other jobs throughout, with a
+load average near 30 and the kernel swapping. The large build took
+71 min 30 s and failed for two reasons that are not faults of the design:
+
+- The kernel killed ``make elab`` for want of memory (exit 137).
+- The ``kok_sim`` build was stopped at ``BUILD_TIMEOUT`` (2,700 s) before it
+  linked, so none of the 96 top-level runs of the large build ran.
+
+Every unit testbench of the large build passed. The longest jobs were the
+testbench builds and runs of ``unit-exec`` (2,673 s), ``unit-seq``
+(1,391 s) and ``unit-vlsu`` (1,241 s).
+The small build and the mutant stage were still running when these notes
+were written, so neither their times nor the whole script's time on two
+cores is known.
+
+The two-core run is over the aim of 75 minutes and, with the large build
+alone near the limit, at risk of CI's limit of 120 minutes. We have not
+changed the flow for it yet, because no change could be measured on this
+machine in the time left. The causes we see are these, each a candidate for
+the next change:
+
+- The large build of ``kok_sim`` at ``-O2`` is the critical path of the test
+  target. Its two largest C++ files compile one per core, and lint,
+  elaboration and the testbench builds share the same two cores with it.
+- ``unit-seq`` builds its three models one after another and then runs them
+  one after another, so on two cores it is a serial phase of its own.
+- Each sequencer mutant rebuilds the sequencer testbench and reruns all
+  three of its models, and the mutant time limit is five times the clean
+  run, so the mutant stage grows with the sequencer testbench's run time.
 
 Lint
 ----
@@ -250,7 +294,9 @@ state, count or pointers) and data lines, and takes half of the draw from
 each class with ``shuf`` over a byte stream made from the seed. The operator
 and its site on the line are picked from the same seed, so a draw can be
 repeated. A later draw only appends rows and skips lines already in the
-table. The first draw is 30 rows with seed 1.
+table. The first draw is 30 rows with seed 1. Two rows (``M011`` and
+``M029``) left the table when their lines were gone, and a second draw of two
+rows with seed 2 (``M031`` and ``M032``) was committed before its first run.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +342,90 @@ so the limit is measured against a whole build and not against cache hits.
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
 draw replaces. At most two rows may be ``waived``. A unit joins by adding
 its folder name to ``joined.list`` once its own tests pass.
+
+Coverage
+--------
+
+``make coverage`` copies the working tree to ``build/$(BUILD)/coverage/repo``
+and runs ``make test`` there with ``--coverage-line --coverage-user`` added
+to every unit testbench and to ``kok_sim``. The copy keeps its models, test
+programs and logs apart from the test builds of ``build/$(BUILD)``. The
+``kok_sim`` build also gets ``dv/coverage/kok_cover.sv``, which binds the
+cover points of the test plan to the block's ports.
+
+Verilator's generated main names its data file only from the command line,
+and many runs share one working folder. ``dv/coverage/coverage_file.cpp`` is
+linked into every coverage build for that reason. It starts the process once
+more with ``+verilator+coverage+file+`` naming a file after the process in
+``build/$(BUILD)/coverage/data``. ``kok_sim`` writes its data when the
+harness ends, in a coverage build only.
+
+The data files are merged with ``verilator_coverage --write`` and annotated
+into ``build/$(BUILD)/coverage/annotated``. ``scripts/coverage_report.py``
+then counts the line and branch points of every file under ``rtl/`` that
+``dv/coverage/exclusions.list`` does not exclude, per unit and in all. A
+point counts as covered when any instance of its module reached it, so the
+eight lanes of the large build count once. Verilator's line points are
+blocks of statements rather than single source lines, and its branch points
+are the two arms of each ``if``. The figures, the exclusions and the cover
+points are given in the verification document.
+
+Formal
+------
+
+``make formal`` runs ``dv/formal/run.py``, which runs every task of each
+``.sby`` file with SymbiYosys from the repository root into
+``build/$(BUILD)/formal``. A harness reads the design files with
+``read_slang -D FORMAL`` and drives the block from free top-level inputs,
+which the solver chooses in every cycle. Reset is forced in the first cycle
+only. Proofs that need the block's package use ``dv/formal/kok_cfg_pkg.sv``
+in place of a build's configuration, which shrinks the sizes (four read IDs,
+eight load tags) so that the solvers finish.
+
+Yosys takes immediate assertions and assumptions only, so each harness
+states its properties as immediate assertions under ``FORMAL``. The FIFO
+harness also states them as concurrent assertions in its other branch, draws
+its inputs at random, and runs for 200,000 cycles in Verilator with the
+FIFO's own checker bound. The MSHR harness constrains its inputs to the line
+buffer's rules with assumptions, so it runs only in the proof. Its exclusive
+ownership property is also a concurrent assertion of the MSHR checker
+(``a_open_lines_distinct``), which runs in every line buffer and top-level
+test.
+
+Each proof has a deliberate test bug in ``dv/formal/run.py``. It is written
+into a copy of the design file, and the proof must fail on it. These are
+test bugs, never switches in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 20 30
+
+   * - Proof
+     - Properties
+     - Mode
+     - Deliberate bug
+   * - ``fifo``
+     - ``kok_fifo`` at WIDTH 4 and DEPTH 3 (a depth that is not a power of
+       two) against a reference queue: every pushed entry pops exactly once
+       and in order, the count matches, and both handshakes follow the
+       occupancy, with reset and flush at any time
+     - ``prove`` with ABC PDR, unbounded, and a cover run to depth 12
+     - the read pointer no longer wraps at DEPTH
+   * - ``mshr``
+     - ``kok_lbuf_mshr`` with four read IDs: no two entries open for joins
+       hold one line, the valid entries are exactly the IDs the harness saw
+       allocated and not released, an AR never names an ID that is in use,
+       the completion queue holds exactly the IDs whose last beat arrived,
+       and it is never full when a last beat arrives
+     - bounded, ``abc bmc3`` to depth 16, and a cover run to depth 16
+     - the join match compares lines with ``!=``
+
+The MSHR environment assumes what the line buffer guarantees: an indexed
+request allocates only when no open entry holds its line, a join names a
+line that an open entry holds, allocation waits for a free ID and room in
+the AR queue, R beats come only for IDs whose AR was sent, the completion
+queue is popped only when it holds an entry, and only a popped ID is
+released. The line address that allocates is the one looked up.
 
 Synthesis
 ---------

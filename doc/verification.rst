@@ -443,7 +443,82 @@ The first run on the small build killed 25 rows and left five. Three of them sho
 - ``M009`` (the starvation guard counting cycles in which the oldest micro-op was not ready) is caught by the new assertion ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
 - ``M024`` (the fill flags of the MSHRs set by reset) is caught by the new assertion ``a_reset_clears`` in the MSHR checker.
 
-Two rows are waived, which is the limit, each with its reason in the table. ``M005`` changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses, which trap as unimplemented today, so no test can reach it yet.
+``M005`` is waived with its reason in the table. It changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses and was waived while they trapped as unimplemented. The sequencer now splits segment accesses, and the rename testbench's ``segment_shapes`` test sends segment loads and stores through it, so the row was reopened (status ``drawn``) to be run against ``unit-seq``. That run had not finished when these notes were written.
+
+A second draw added ``M031`` (a rounding condition of the fixed-point unit, caught by ``unit-exec``) and ``M032`` (the AXI read event of the line buffer, caught by ``unit-lbuf``). The first run of ``M031`` is recorded as ``timeout``: on the loaded machine the rebuild of the execution testbench alone took 2,329 s against a limit of 1,095 s, so the test never ran. A timeout counts as a survivor until a run ends inside the limit. ``M032`` has not been run yet.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL over every
+unit testbench and top-level test of one build, merged, together with the
+cover points of the test plan. The flow document gives the mechanics. The
+target is 90% of the line points and 90% of the branch points of the RTL
+that is not excluded, and every cover point hit at least once. It runs
+outside CI until every unit runs at the top level.
+
+These files are excluded, each with its reason in
+``dv/coverage/exclusions.list``:
+
+- the checker modules (``*_check.sv``), which hold assertions and no design
+  logic
+- the simulation models of the ASAP7 register file macros
+  (``fakeregfile_*.sv`` and ``kok_regfile_model.sv``), which the macros
+  replace in synthesis
+
+The cover points are concurrent ``cover property`` statements in
+``dv/coverage/kok_cover.sv``, bound to ``kok_vpu`` in the coverage build of
+``kok_sim`` only. They are seen at the block's ports, where the response
+order ties each response to its instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Case
+   * - ``c_fof_fault_first``
+     - fault-only-first load that faults at element 0 and traps
+   * - ``c_fof_trimmed``
+     - fault-only-first load that faults past element 0 and trims ``vl``
+   * - ``c_fault_later_element``
+     - page fault past element 0 of any other instruction
+   * - ``c_access_fault``
+     - access fault from the MMU
+   * - ``c_illegal``
+     - illegal-instruction trap
+   * - ``c_scalar_result``
+     - scalar result (``vmv.x.s``, ``vcpop.m``, ``vfirst.m``)
+   * - ``c_vxsat``
+     - response with ``vxsat`` set
+   * - ``c_response_held``
+     - response held by the core
+   * - ``c_read_error``, ``c_write_error``
+     - R beat and B response with an error
+   * - ``c_invalidate_line_under_loads``
+     - line invalidate while loads are pending
+   * - ``c_invalidate_all``
+     - invalidate of every line
+   * - ``c_mmu_flush``
+     - MMU flush accepted
+   * - ``c_trace_every_slot``
+     - four line buffer events in one cycle
+   * - ``c_reset_while_busy``
+     - reset raised while the unit is busy
+
+The other corner cases of the test plan (the ordered-indexed scatter with
+duplicate indices in one line, the fully masked gather, the segment load
+that faults in mid-segment and elements that straddle a line) are not cover
+points yet. They cannot be told apart at the ports, and each needs a point
+bound inside the load-store unit.
+
+No figure has been measured yet. The one run of ``make coverage BUILD=small``
+was made on a shared machine with a load average near 45. Its instrumented
+``kok_sim`` build was stopped at the build limit of the test target, so no
+top-level test ran, and we stopped the run before the unit testbenches had
+written their data. The target now doubles that limit for its own builds.
+Coverage of the RTL and of the cover points is therefore unmeasured, and
+the 90% target is unmet until a run shows otherwise.
 
 Planned tests
 -------------

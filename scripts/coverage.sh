@@ -20,6 +20,9 @@ tar -C "$root" --exclude=./build --exclude=./tests --exclude=./.git -cf - . | ta
 # cover-point coverage. The helper gives each run its own data file.
 helper=$work/dv/coverage/coverage_file.cpp
 export KOK_COVERAGE_DIR=$data
+# Instrumented builds take longer, so they get twice the test target's
+# build limit unless one is given.
+export BUILD_TIMEOUT=${BUILD_TIMEOUT:-5400}
 export COVERAGE_VERILATOR_FLAGS="--coverage-line --coverage-user $helper"
 export COVERAGE_SIM_FLAGS="--coverage-line --coverage-user $helper $work/dv/coverage/kok_cover.sv"
 echo "coverage: make test BUILD=$BUILD SEED=$SEED in $work"
