@@ -427,6 +427,36 @@ the AR queue, R beats come only for IDs whose AR was sent, the completion
 queue is popped only when it holds an entry, and only a popped ID is
 released. The line address that allocates is the one looked up.
 
+``make formal BUILD=small`` gave these results on the code of 2026-12-20:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - ``fifo`` prove
+     - passed, proved by ABC PDR with no bound
+   * - ``fifo`` cover
+     - passed, a pop from a full FIFO reached at step 4
+   * - ``fifo`` in Verilator
+     - passed, 200,000 random cycles with no failed assertion
+   * - ``mshr`` bmc
+     - passed to depth 16. A bound of 24 was tried first and reached depth
+       16 in six minutes, each step taking about twice as long as the last
+   * - ``mshr`` cover
+     - passed in a separate run of the same task, every cover point reached
+       by step 12
+   * - deliberate bugs
+     - not known, the run had not reached them when these notes were written
+
+ABC PDR was also tried on the MSHR properties with no bound. It proved four
+of the six within 15 minutes and not the other two, so the proof stays
+bounded. The free-list conservation of rename and a bounded progress
+property have no proof yet. The rename harness needs the reorder buffer's
+commit order and the issue unit's busy flags as assumptions, and was not
+written.
+
 Synthesis
 ---------
 
