@@ -518,7 +518,10 @@ was made on a shared machine with a load average near 45. Its instrumented
 top-level test ran, and we stopped the run before the unit testbenches had
 written their data. The target now doubles that limit for its own builds.
 Coverage of the RTL and of the cover points is therefore unmeasured, and
-the 90% target is unmet until a run shows otherwise.
+the 90% target is unmet until a run shows otherwise. The one testbench that
+finished before the run was stopped, ``unit-lbuf``, reached 108 of 108 line
+points and 181 of 182 branch points of the line buffer. That is a figure of
+one testbench on one unit, not of the target.
 
 Planned tests
 -------------
