@@ -130,12 +130,13 @@ load average near 30 and the kernel swapping. The large build took
 Every unit testbench of the large build passed. The longest jobs were the
 testbench builds and runs of ``unit-exec`` (2,673 s), ``unit-seq``
 (1,391 s) and ``unit-vlsu`` (1,241 s).
-The small build and the mutant stage were still running when these notes
-were written, so neither their times nor the whole script's time on two
-cores is known.
+The small build then passed lint, every test and elaboration in
+45 min 9 s (36 known failures). The mutant stage was still running when
+these notes were written, so the whole script took more than 116 minutes
+on two cores and its total is not known.
 
-The two-core run is over the aim of 75 minutes and, with the large build
-alone near the limit, at risk of CI's limit of 120 minutes. We have not
+The two-core run is over the aim of 75 minutes, and with the mutant stage
+still to come it is over CI's limit of 120 minutes as well. We have not
 changed the flow for it yet, because no change could be measured on this
 machine in the time left. The causes we see are these, each a candidate for
 the next change:
