@@ -393,7 +393,9 @@ ownership property is also a concurrent assertion of the MSHR checker
 (``a_open_lines_distinct``), which runs in every line buffer and top-level
 test.
 
-Each proof has a deliberate test bug in ``dv/formal/run.py``. It is written
+Each proof has a deliberate test bug in ``dv/formal/run.py``, caught by a
+bounded task, because the PDR engine's counterexample traces could not be
+converted by the installed ``yosys-witness``. It is written
 into a copy of the design file, and the proof must fail on it. These are
 test bugs, never switches in the design.
 
@@ -410,8 +412,9 @@ test bugs, never switches in the design.
        two) against a reference queue: every pushed entry pops exactly once
        and in order, the count matches, and both handshakes follow the
        occupancy, with reset and flush at any time
-     - ``prove`` with ABC PDR, unbounded, and a cover run to depth 12
-     - the read pointer no longer wraps at DEPTH
+     - ``prove`` with ABC PDR, unbounded, and ``bmc`` and cover runs to
+       depth 12
+     - the count also rises on a push that is not accepted
    * - ``mshr``
      - ``kok_lbuf_mshr`` with four read IDs: no two entries open for joins
        hold one line, the valid entries are exactly the IDs the harness saw
@@ -428,7 +431,9 @@ the AR queue, R beats come only for IDs whose AR was sent, the completion
 queue is popped only when it holds an entry, and only a popped ID is
 released. The line address that allocates is the one looked up.
 
-``make formal BUILD=small`` gave these results on the code of 2026-12-20:
+``make formal BUILD=small`` gave these results on the code of 2026-12-20.
+The target ended with one failure, the first FIFO bug, which is described
+in the last row.
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +453,15 @@ released. The line address that allocates is the one looked up.
    * - ``mshr`` cover
      - passed in a separate run of the same task, every cover point reached
        by step 12
+   * - ``fifo`` bmc
+     - added after the run below, passed to depth 12 in a separate run
    * - deliberate bugs
-     - not known, the run had not reached them when these notes were written
+     - the MSHR bug failed its bounded proof, as it must. The first FIFO bug
+       (a read pointer that does not wrap) ended the PDR run in an error
+       rather than a counterexample, and a bounded run to depth 12 did not
+       catch it, because the out-of-range read gives a value the solver
+       may choose. It was replaced by the count bug, which the ``bmc`` task
+       catches
 
 ABC PDR was also tried on the MSHR properties with no bound. It proved four
 of the six within 15 minutes and not the other two, so the proof stays

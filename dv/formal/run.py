@@ -14,7 +14,7 @@ TIMEOUT = 1800
 PROOFS = {
     "fifo": {
         "sby": "dv/formal/fifo/kok_fifo.sby",
-        "tasks": ["prove", "cover"],
+        "tasks": ["prove", "bmc", "cover"],
         "simulate": "kok_fifo_formal",
         "sim_sources": ["rtl/common/kok_fifo.sv", "rtl/check/kok_fifo_check.sv",
                         "dv/formal/fifo/kok_fifo_formal.sv"],
@@ -30,9 +30,9 @@ PROOFS = {
 # Deliberate test bugs: each is written into a copy of one design file and
 # must make its proof fail.
 PLANTED = [
-    ("fifo", "prove", "pointer-skips-wrap", "rtl/common/kok_fifo.sv",
-     "return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;",
-     "return ptr + 1'b1;"),
+    ("fifo", "bmc", "count-ignores-ready", "rtl/common/kok_fifo.sv",
+     "count <= count + COUNT_W'(push) - COUNT_W'(pop);",
+     "count <= count + COUNT_W'(push_valid) - COUNT_W'(pop);"),
     ("mshr", "bmc", "join-ignores-line", "rtl/lbuf/kok_lbuf_mshr.sv",
      "join_match[i]  = valid[i] && open[i] && (line[i] == lookup_line);",
      "join_match[i]  = valid[i] && open[i] && (line[i] != lookup_line);"),
