@@ -17,7 +17,8 @@ Structure
      - skid entry, entry, mask and generation stages, unit-stride lines, fault detection, ``mem_done`` for stores and unstopped loads
    * - Element generation
      - ``kok_vlsu_egen``
-     - index register fetch, strided and indexed element addresses, line coalescing
+     - index register fetch, strided, indexed and segment element addresses, segment probes, line
+       coalescing
    * - Micro-TLB
      - ``kok_vlsu_utlb``
      - 16 entries, 4K, 2M and 1G pages, MMU request port, flush
@@ -29,7 +30,8 @@ Structure
      - load micro-op queue, data slots, merge copies, rotation and register write-back
    * - Store queue
      - ``kok_vlsu_stq``
-     - store micro-op queue, store address queue, store filter, drain and acknowledgements
+     - store micro-op queue, store address queue, store filter, segment buffer, drain and
+       acknowledgements
    * - Top
      - ``kok_vlsu``
      - VRF read arbiter, registered commit count, commit order ring, status and busy registers
@@ -46,6 +48,8 @@ The unit reads these fields of each memory micro-op. Whole-register and mask acc
      - Use
    * - ``mop``, ``umop``
      - access kind, and fault-only-first trimming
+   * - ``fields``, ``field``
+     - segment field count, and the field of a segment load micro-op
    * - ``dst_eew``
      - data EEW, for loads and stores alike
    * - ``src_eew``
@@ -59,7 +63,12 @@ The unit reads these fields of each memory micro-op. Whole-register and mask acc
    * - ``pdst``, ``pold``, ``psrc3``, ``pmask``
      - destination, old destination, store data and ``v0``
    * - ``group_count``, ``pgroup``
-     - the index registers holding this micro-op's indices, in order
+     - the index registers holding this micro-op's indices, in order, or the field registers of a
+       segment store
+   * - ``psrc1``
+     - the index register of an indexed segment store
+   * - ``lmul``, ``sew``
+     - EMUL of a segment store, which places field *f* at group register *f* x EMUL
 
 Normal operation
 ----------------
@@ -79,6 +88,45 @@ Element *i* of a strided access is at ``rs1 + i*rs2``, and of an indexed access 
 Only the head part of a request is translated, because every part of the request lies in its line. A part that crosses into another page is the head of its own request and is translated on its own.
 
 Index registers come over the VRF port. The micro-op names the index registers that hold its own indices (``pgroup``), in order. A fetcher walks these groups in micro-op order and keeps up to two assembled registers ahead of the address stage, which consumes them from a shifting work register. A register that holds more indices than the micro-op has elements is entered at the micro-op's eighth of it. When a micro-op ends early, by a fault or because no element is active, its remaining index registers are discarded as they arrive.
+
+Segment accesses
+~~~~~~~~~~~~~~~~
+
+Every segment access goes down the element path, a unit-stride one with a stride of ``fields`` x EEW
+bytes. Field *f* of segment *i* lies at the segment address plus *f* x EEW.
+
+A segment load micro-op holds one field register, so it is walked like a strided or indexed micro-op
+of its own field, from the base plus *f* x EEW. The running address is carried from one register of
+the field to the next and restarts at the first register of each field. The first fault must be
+found in segment order, segment *i* and field *f*, although the micro-ops of a field come one after
+the other. Each field therefore translates the whole segment and not only its own element. When the
+segment starts on the page before the element, a translation-only request (a probe) for the segment
+start goes ahead of the element. When the segment ends on the page after an element that lies
+wholly before it, a probe for that page follows the element. A probe that falls in the head line
+of a request rides along with it, and one that stands alone is translated and consumed without a
+load tag. Every field of a segment range thus stops at the same segment, the first one with a
+faulting byte. A field keeps its element of that segment only when the stop came from a probe that
+follows it, which means that every byte up to the end of its element translated. The first field
+that does not keep its element writes the fault record, with its own element or part address as
+``tval``. The first stop also sets a limit for the instruction, so later field micro-ops generate
+no element past the stop segment and find the stop again themselves.
+
+A segment store micro-op covers a range of segments (``elem_base`` up to its ``vl``) and walks it
+in segment order, every field of a segment before the next segment, one element part per cycle on
+both builds. Its active byte mask is taken relative to ``elem_base`` and each piece carries its
+field and the register offset of the range. The range size is the sequencer's (``STORE_QUEUE`` / 2
+element parts), recomputed from the micro-op fields, so the running address can be carried from
+one range to the next with a shift of the stride. An element that crosses into the next page is
+preceded by a probe of that page, so a fault never leaves the first part of the faulting element
+already queued. Generation therefore stops exactly before the first faulting field, and no store
+piece needs trimming.
+
+Indices of an indexed segment store come from ``psrc1``, entered at the byte of the range's first
+element. The drain reads every field register of a segment store into one segment buffer of
+``MAX_FIELDS`` register images and the send stage takes each piece from the image of its field.
+The slot of a segment store only keeps its place in the drain order, and the next segment store
+waits for the buffer until the send stage is done with the previous one. The field registers are
+pinned until the micro-op drains.
 
 Loads
 ~~~~~
@@ -216,6 +264,18 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
      - strided element split across a page into a hole, negative stride into a hole, gather and scatter faults at element 5, a masked-off element in a hole
    * - ``random_elements``, ``random_elements_faults``
      - 200 and 300 random unit-stride, strided and indexed instructions, with backpressure and faults
+   * - ``segment_loads_every_nf``
+     - unit-stride, strided, ordered indexed and unordered indexed segment loads at every field
+       count and EEW, masked and unmasked, with random ``vl`` and ``vstart``
+   * - ``segment_load_fault_in_mid_segment``
+     - segment 3 crosses into an unmapped page at every field count and EEW, for unit-stride and
+       strided loads. It requires a field that keeps its element at the stop, a translation-only
+       probe and a trap
+   * - ``segment_stores_every_nf``, ``segment_store_fault_in_mid_segment``
+     - the two cases above with segment stores added (listed as failing)
+   * - ``random_segments``, ``random_segments_faults``
+     - 200 and 300 random segment accesses of every kind mixed with plain ones, with faults and
+       fault-only-first segment loads (listed as failing)
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
@@ -246,7 +306,16 @@ On the small build a register is half a line, so the unit-stride figures count e
 Known limits
 ------------
 
-- Segment accesses are not built. They trap as unimplemented.
+- Segment accesses are enabled in the sequencer only once the top-level programs that use them
+  pass on both builds. Until then they trap as unimplemented.
+- Segment stores do not work yet. In ``make unit-vlsu`` the cases that contain them write bytes
+  that no committed store holds, miss a fault in mid-segment or stop making progress. The
+  testbench runs them, reports them as known failing and does not fail on them.
+- A segment store walks one element part per cycle, and its field registers are read into one
+  segment buffer of eight register images, so segment stores drain one micro-op at a time. The
+  buffer is 8 Kbit of flops on the large build.
+- A segment load reads its index registers once per field, and each field translates the pages of
+  the whole segment, so a segment load costs about one element per cycle per field.
 - Load write-back is in micro-op order, so a late line of one micro-op holds back the registers behind it.
 - A load of a line that a misaligned register shares with the next register is requested once per micro-op. On the small build every aligned register is half a line, so each line is read twice.
 - Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.

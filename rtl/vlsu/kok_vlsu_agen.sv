@@ -104,7 +104,10 @@ module kok_vlsu_agen
   ruop_t m_uop;
   logic [XLEN-1:0] m_addr;
   logic [VLENB-1:0] m_elements;  // mask bit per element of the register
-  logic m_element;  // strided or indexed
+  logic m_element;  // strided, indexed or segment
+  logic m_segment;
+  logic m_seg_load;
+  logic m_seg_store;
   logic m_advance;
 
   // GENERATION STAGE
@@ -129,6 +132,8 @@ module kok_vlsu_agen
   logic inst_stopped;  // a fault ended generation for this instruction
   logic fault_block;  // hold new instructions until the fault is reported
   fault_t fault;
+  logic recorded;  // the fault record holds this instruction's element
+  logic [VL_W-1:0] stop_element;  // segment at which a segment load stopped
 
   logic mask_wait;
 
@@ -211,6 +216,11 @@ module kok_vlsu_agen
     if (mask_data_valid) e_mask_beat[mask_data_beat] <= mask_data;
   end
 
+  // SEGMENT SHAPE
+  function automatic logic is_segment_store(ruop_t u);
+    return u.uop.store && u.uop.fields != '0;
+  endfunction
+
   // MASK BITS OF THIS REGISTER
   logic [ VLEN-1:0] v0_image;
   logic [VLENB-1:0] v0_shifted;
@@ -257,6 +267,13 @@ module kok_vlsu_agen
     elements = VL_W'(VLENB >> m_uop.uop.dst_eew);
     low = (m_uop.uop.vstart > m_uop.uop.elem_base) ? m_uop.uop.vstart - m_uop.uop.elem_base : '0;
     high = (m_uop.uop.vl > m_uop.uop.elem_base) ? m_uop.uop.vl - m_uop.uop.elem_base : '0;
+    // A segment load that stopped keeps later fields up to its stop segment.
+    if (m_seg_load && !m_uop.uop.first && inst_stopped) begin
+      if (stop_element < m_uop.uop.elem_base) high = '0;
+      else if (high > stop_element - m_uop.uop.elem_base + 1'b1) begin
+        high = stop_element - m_uop.uop.elem_base + 1'b1;
+      end
+    end
     if (low > elements) low = elements;
     if (high > elements) high = elements;
     low_byte  = REG_BYTE_W'(low << m_uop.uop.dst_eew);
@@ -272,11 +289,57 @@ module kok_vlsu_agen
     end
   end
 
+  // SEGMENT FIELDS
+  // Field f of a segment store is read from the group register f x EMUL.
+  logic signed [                 3:0] m_emul_log;
+  logic        [MAX_FIELDS-1:0][PREG_W-1:0] m_field_pregs;
+  logic signed [                 5:0] m_range_log;
+  logic        [                 1:0] m_fields_log;
+  logic        [           SHIFT_W-1:0] m_span_shift;
+
+  assign m_segment = m_uop.uop.fields != '0;
+  assign m_seg_load = m_segment && !m_uop.uop.store;
+  assign m_seg_store = m_segment && m_uop.uop.store;
+
+  always_comb begin
+    m_emul_log = 4'($signed(m_uop.uop.lmul)) + 4'(m_uop.uop.dst_eew) - 4'(m_uop.uop.sew);
+    if (m_emul_log < 0) m_emul_log = '0;
+    for (int unsigned f = 0; f < MAX_FIELDS; f++) begin
+      m_field_pregs[f] = m_uop.pgroup[3'(f << m_emul_log)];
+    end
+  end
+
+  // A segment store micro-op covers the range of segments that the sequencer
+  // fits in half the store address queue. Its size carries the address from
+  // one micro-op to the next, so no multiply is needed.
+  localparam int unsigned HALF_QUEUE_LOG = $clog2(STORE_QUEUE / 2);
+  localparam int unsigned VLENB_LOG = $clog2(VLENB);
+
+  always_comb begin
+    unique case (m_uop.uop.fields)
+      3'd1: m_fields_log = 2'd1;
+      3'd2, 3'd3: m_fields_log = 2'd2;
+      default: m_fields_log = 2'd3;
+    endcase
+    m_range_log = 6'(HALF_QUEUE_LOG) - 6'(m_fields_log) - ((m_uop.uop.dst_eew != SEW_8) ? 6'sd1 : 6'sd0);
+    if (m_range_log > 6'(VLENB_LOG) - 6'(m_uop.uop.dst_eew)) begin
+      m_range_log = 6'(VLENB_LOG) - 6'(m_uop.uop.dst_eew);
+    end
+    if (m_uop.uop.mop[0] && m_range_log > 6'(VLENB_LOG) - 6'(m_uop.uop.src_eew)) begin
+      m_range_log = 6'(VLENB_LOG) - 6'(m_uop.uop.src_eew);
+    end
+    if (m_range_log < 6'(m_emul_log) + 6'(VLENB_LOG) - 6'(m_uop.uop.dst_eew) - 6'sd3) begin
+      m_range_log = 6'(m_emul_log) + 6'(VLENB_LOG) - 6'(m_uop.uop.dst_eew) - 6'sd3;
+    end
+    m_span_shift = m_seg_store ? SHIFT_W'(m_range_log) : SHIFT_W'(VLENB_LOG) - SHIFT_W'(m_uop.uop.dst_eew);
+  end
+
   // INTO GENERATION
   logic room;
   assign room = m_uop.uop.store ? store_room : load_room;
   assign m_advance = m_valid && !squash && (!g_valid || g_done) && room
-      && !(m_uop.uop.first && (fault_block || finish_fault));
+      && !(m_uop.uop.first && (fault_block || finish_fault))
+      && !(m_seg_load && finish_fault);
 
   assign start_valid = m_advance;
   assign start = '{
@@ -284,6 +347,9 @@ module kok_vlsu_agen
           pdst: m_uop.pdst,
           pold: m_uop.pold,
           pdata: m_uop.psrc3,
+          segment: m_seg_store,
+          fields: m_uop.uop.fields,
+          field_pregs: m_field_pregs,
           rob_idx: m_uop.rob_idx,
           offset: m_element ? '0 : m_addr[LINE_OFFSET_W-1:0]
       };
@@ -297,21 +363,27 @@ module kok_vlsu_agen
   logic   [      XLEN-1:0] head_address;
   logic   [LINE_BYTES-1:0] head_bytes;
   piece_t [    PIECES-1:0] head_pieces;
+  logic                    head_empty;
+  logic                    head_after;
+  logic                    probe_pass;  // a probe translated, nothing to request
+  logic                    g_fault_after;
+  logic                    g_seg_load;
   logic                    egen_done;
   logic                    egen_last;
   logic   [REG_OFFSET_W:0] g_fault_element;
   logic   [      XLEN-1:0] g_fault_address;
 
-  assign m_element = m_uop.uop.mop != MOP_UNIT;
+  assign m_element = m_uop.uop.mop != MOP_UNIT || m_segment;
   assign egen_stop = g_valid && g_element && (g_state == GEN_FAULT);
 
   kok_vlsu_egen u_egen (
       .clk             (clk),
       .rst             (rst),
       .squash          (squash),
-      .group_push      (e_take && entering.uop.group_valid && entering.uop.mop != MOP_UNIT),
-      .group_pregs     (entering.pgroup),
-      .group_count     (entering.uop.group_count),
+      .group_push      (e_take && entering.uop.mop[0]
+                        && (entering.uop.group_valid || is_segment_store(entering))),
+      .group_pregs     (is_segment_store(entering) ? (MAX_UOPS * PREG_W)'(entering.psrc1) : entering.pgroup),
+      .group_count     (is_segment_store(entering) ? (UOP_IDX_W + 1)'(1) : entering.uop.group_count),
       .written         (written),
       .index_rd_valid  (index_rd_valid),
       .index_rd_ready  (index_rd_ready),
@@ -321,24 +393,36 @@ module kok_vlsu_agen
       .index_data_beat (index_data_beat),
       .index_data      (mask_data),
       .start           (m_advance && m_element),
-      .start_first     (m_uop.uop.first),
       .start_indexed   (m_uop.uop.mop[0]),
       .start_eew       (m_uop.uop.dst_eew),
       .start_index_eew (m_uop.uop.src_eew),
-      .start_elem_base (m_uop.uop.elem_base),
       .start_base      (m_uop.uop.scalar),
-      .start_stride    (m_uop.uop.scalar2),
-      .start_regs      (m_uop.uop.group_valid ? m_uop.uop.group_count : '0),
+      .start_stride    (m_uop.uop.mop == MOP_UNIT
+                        ? XLEN'({1'b0, m_uop.uop.fields} + 4'd1) << m_uop.uop.dst_eew
+                        : m_uop.uop.scalar2),
+      .start_regs      (!m_uop.uop.mop[0] ? '0 : m_seg_store ? (UOP_IDX_W + 1)'(1)
+                        : m_uop.uop.group_count),
       .start_bytes     (m_bytes),
-      .start_skip      (!m_uop.uop.first && (inst_stopped || finish_fault)),
+      .start_skip      (!m_uop.uop.first && (inst_stopped || finish_fault) && !m_seg_load),
+      .start_restart   (m_uop.uop.first || m_uop.uop.mop[0]
+                        || (m_seg_load && m_uop.uop.elem_base == '0)),
+      .start_span_shift(m_span_shift),
+      .start_fields    (m_uop.uop.fields),
+      .start_walk      (m_seg_store),
+      .start_probe     (m_seg_load),
+      .start_field     (m_seg_load ? m_uop.uop.field : 3'd0),
+      .start_reg_offset(REG_OFFSET_W'(m_uop.uop.elem_base << m_uop.uop.dst_eew)),
+      .start_index_offset(REG_OFFSET_W'(m_uop.uop.elem_base << m_uop.uop.src_eew)),
       .stop            (egen_stop),
-      .consume         (g_element && emit[0]),
+      .consume         (g_element && (emit[0] || probe_pass)),
       .head_valid      (head_valid),
       .head_line_va    (head_line_va),
       .head_element    (head_element),
       .head_address    (head_address),
       .head_bytes      (head_bytes),
       .head_pieces     (head_pieces),
+      .head_empty      (head_empty),
+      .head_after      (head_after),
       .done            (egen_done),
       .last            (egen_last)
   );
@@ -410,7 +494,7 @@ module kok_vlsu_agen
     emit_allowed = g_valid && !g_skip && !squash && (g_state == GEN_LOOKUP)
         && (g_uop.uop.store ? sq_free : 1'b1);
     for (int unsigned k = 0; k < K; k++) begin
-      if (emit_allowed && candidate_ok[k] && (k == 0 || emit[0])
+      if (emit_allowed && candidate_ok[k] && (k == 0 || emit[0]) && !(g_element && head_empty)
           && (g_uop.uop.store || (tags_free > TAG_PTR_W'(k)))) begin
         emit[k] = 1'b1;
         emit_lines[candidate[k]] = 1'b1;
@@ -419,6 +503,7 @@ module kok_vlsu_agen
     for (int unsigned k = 0; k < K; k++) emit_count += LINE_COUNT_W'(emit[k]);
   end
 
+  assign probe_pass = g_element && emit_allowed && candidate_ok[0] && head_empty;
   assign tags_taken = g_uop.uop.store ? '0 : emit_count;
   assign sq_taken   = g_uop.uop.store && emit[0];
 
@@ -429,7 +514,8 @@ module kok_vlsu_agen
   logic   [   LINE_BYTES-1:0] fault_line_bytes;
   logic   [LINE_OFFSET_W-1:0] fault_line_first;
   logic   [     REG_BYTE_W:0] fault_reg_byte;
-  logic   [         VL_W-1:0] fault_local;
+  logic   [         VL_W-1:0] fault_local;  // first element not kept
+  logic   [         VL_W-1:0] fault_stop;
   logic   [         XLEN-1:0] fault_element_va;
   logic   [         XLEN-1:0] fault_line_addr;
   fault_t                     new_fault;
@@ -449,14 +535,16 @@ module kok_vlsu_agen
     end
     fault_reg_byte = (REG_BYTE_W + 1)'(LINE_BYTES * g_fault_line + fault_line_first)
         - (REG_BYTE_W + 1)'(g_addr[LINE_OFFSET_W-1:0]);
-    fault_local = g_element ? VL_W'(g_fault_element) : VL_W'(fault_reg_byte >> g_uop.uop.dst_eew);
-    fault_element_va = g_element ? g_fault_address : g_addr + (XLEN'(fault_local) << g_uop.uop.dst_eew);
+    fault_stop = g_element ? VL_W'(g_fault_element) : VL_W'(fault_reg_byte >> g_uop.uop.dst_eew);
+    // A segment load field before the faulting page keeps its element.
+    fault_local = fault_stop + VL_W'(g_fault_after);
+    fault_element_va = g_element ? g_fault_address : g_addr + (XLEN'(fault_stop) << g_uop.uop.dst_eew);
     fault_line_addr = {g_line_va[g_fault_line], {LINE_OFFSET_W{1'b0}}};
     for (int unsigned j = 0; j < VLENB; j++) begin
       fault_keep[j] = (VL_W'(j >> g_uop.uop.dst_eew) < fault_local);
     end
     new_fault.cause = g_fault_cause;
-    new_fault.element = g_uop.uop.elem_base + fault_local;
+    new_fault.element = g_uop.uop.elem_base + fault_stop;
     new_fault.tval = (g_element || fault_element_va > fault_line_addr) ? fault_element_va
         : fault_line_addr;
     new_fault.trim = !g_uop.uop.store && (g_uop.uop.umop == UMOP_FOF) && (new_fault.element != '0);
@@ -477,7 +565,7 @@ module kok_vlsu_agen
       if (g_valid && !completing) begin
         unique case (g_state)
           GEN_LOOKUP: begin
-            if (!g_skip && candidate_valid[0] && !emit[0]) begin
+            if (!g_skip && candidate_valid[0] && !emit[0] && !probe_pass) begin
               if (c0_fault) g_state <= GEN_FAULT;
               else if (c0_miss) g_state <= GEN_MISS;
             end
@@ -509,7 +597,8 @@ module kok_vlsu_agen
       g_pending <= m_pending;
       g_line_va <= m_line_va;
       g_lines   <= '0;
-      g_skip    <= !m_uop.uop.first && (inst_stopped || finish_fault);
+      g_skip    <= !m_uop.uop.first && (inst_stopped || finish_fault) && !m_seg_load;
+      g_seg_load <= m_seg_load;
     end else begin
       g_pending <= g_pending & ~emit_lines;
       g_lines   <= g_lines + REQ_COUNT_W'(emit_count);
@@ -517,6 +606,7 @@ module kok_vlsu_agen
     if (g_state == GEN_LOOKUP) begin
       g_fault_line    <= candidate[0];
       g_fault_element <= head_element;
+      g_fault_after   <= head_after;
       g_fault_address <= head_address;
       g_fault_cause   <= c0_cause;
       miss_vpn        <= candidate_vpn[0];
@@ -530,15 +620,26 @@ module kok_vlsu_agen
   assign miss_valid = g_valid && (g_state == GEN_MISS);
 
   // INSTRUCTION FAULT STATE
+  // Every field of a segment load finds the stop segment, because each
+  // translates the whole segment. The record is taken from the first field
+  // whose own element is not kept.
+  logic record;
+  assign record = !g_seg_load || (!g_fault_after && !recorded);
+
   always_ff @(posedge clk) begin
     if (rst || squash) begin
       inst_stopped <= 1'b0;
       fault_block  <= 1'b0;
+      recorded     <= 1'b0;
     end else begin
-      if (m_advance && m_uop.uop.first) inst_stopped <= 1'b0;
+      if (m_advance && m_uop.uop.first) begin
+        inst_stopped <= 1'b0;
+        recorded     <= 1'b0;
+      end
       if (completing && finish_fault) begin
         inst_stopped <= 1'b1;
         fault_block  <= 1'b1;
+        if (record) recorded <= 1'b1;
       end
       if (fault_reported) fault_block <= 1'b0;
       if (completing && g_uop.uop.store && g_uop.uop.last) fault_block <= 1'b0;
@@ -546,14 +647,15 @@ module kok_vlsu_agen
   end
 
   always_ff @(posedge clk) begin
-    if (completing && finish_fault) fault <= new_fault;
+    if (completing && finish_fault && record) fault <= new_fault;
+    if (completing && finish_fault) stop_element <= new_fault.element;
   end
 
   assign fault_record = fault;
 
   // END OF A MICRO-OP
   logic stopped_here;
-  assign stopped_here = finish_fault || g_skip;
+  assign stopped_here = finish_fault || g_skip || (g_seg_load && inst_stopped);
 
   assign end_valid = completing;
   always_comb begin
@@ -641,7 +743,9 @@ module kok_vlsu_agen
     end
     if (skid_valid) begin
       if (skid_uop.uop.mask_valid) busy_regs[skid_uop.pmask] = 1'b1;
-      if (skid_uop.uop.store) busy_regs[skid_uop.psrc3] = 1'b1;
+      if (is_segment_store(skid_uop)) begin
+        if (skid_uop.uop.mop[0]) busy_regs[skid_uop.psrc1] = 1'b1;
+      end else if (skid_uop.uop.store) busy_regs[skid_uop.psrc3] = 1'b1;
       else begin
         busy_regs[skid_uop.pdst] = 1'b1;
         busy_regs[skid_uop.pold] = 1'b1;
@@ -649,14 +753,19 @@ module kok_vlsu_agen
     end
     if (e_valid) begin
       if (e_uop.uop.mask_valid) busy_regs[e_uop.pmask] = 1'b1;
-      if (e_uop.uop.store) busy_regs[e_uop.psrc3] = 1'b1;
+      if (is_segment_store(e_uop)) begin
+        if (e_uop.uop.mop[0]) busy_regs[e_uop.psrc1] = 1'b1;
+      end else if (e_uop.uop.store) busy_regs[e_uop.psrc3] = 1'b1;
       else begin
         busy_regs[e_uop.pdst] = 1'b1;
         busy_regs[e_uop.pold] = 1'b1;
       end
     end
+    if (g_valid && is_segment_store(g_uop) && g_uop.uop.mop[0]) busy_regs[g_uop.psrc1] = 1'b1;
     if (m_valid) begin
-      if (m_uop.uop.store) busy_regs[m_uop.psrc3] = 1'b1;
+      if (is_segment_store(m_uop)) begin
+        if (m_uop.uop.mop[0]) busy_regs[m_uop.psrc1] = 1'b1;
+      end else if (m_uop.uop.store) busy_regs[m_uop.psrc3] = 1'b1;
       else begin
         busy_regs[m_uop.pdst] = 1'b1;
         busy_regs[m_uop.pold] = 1'b1;

@@ -24,16 +24,22 @@ module kok_vlsu_egen
 
     // MICRO-OP
     input logic               start,            // micro-op enters generation
-    input logic               start_first,
     input logic               start_indexed,
     input sew_e               start_eew,
     input sew_e               start_index_eew,
-    input logic [   VL_W-1:0] start_elem_base,
     input logic [   XLEN-1:0] start_base,
     input logic [   XLEN-1:0] start_stride,
     input logic [UOP_IDX_W:0] start_regs,       // index registers of the micro-op
     input logic [  VLENB-1:0] start_bytes,      // active register bytes
     input logic               start_skip,       // instruction already stopped
+    input logic               start_restart,    // address from the base, not carried
+    input logic [SHIFT_W-1:0] start_span_shift, // log2 of the elements of one micro-op
+    input logic [        2:0] start_fields,     // segment fields minus one
+    input logic               start_walk,       // segment store, every field of a segment
+    input logic               start_probe,      // segment load, translate the whole segment
+    input logic [        2:0] start_field,      // field of a segment load
+    input logic [REG_OFFSET_W-1:0] start_reg_offset,    // register byte of element 0
+    input logic [REG_OFFSET_W-1:0] start_index_offset,  // index register byte of element 0
     input logic               stop,             // fault found, generate nothing more
     input logic               consume,          // head request taken
 
@@ -44,15 +50,18 @@ module kok_vlsu_egen
     output logic   [      XLEN-1:0] head_address,  // first byte of the head part
     output logic   [LINE_BYTES-1:0] head_bytes,
     output piece_t [    PIECES-1:0] head_pieces,
+    output logic                    head_empty,    // translation only, no bytes
+    output logic                    head_after,    // probe that follows its own element
     output logic                    done,
     output logic                    last           // done after this consume
 );
 
   localparam int unsigned E = ELEMS_PER_CYCLE;
   localparam int unsigned E_LOG = $clog2(E);
-  localparam int unsigned SLOTS = 2 * E;  // both parts of every element
+  // A probe before the element, both parts of it, and a probe after it
+  localparam int unsigned SLOT_STEP = 4;
+  localparam int unsigned SLOTS = SLOT_STEP * E;
   localparam int unsigned LOCAL_W = REG_OFFSET_W + 1;
-  localparam int unsigned VLENB_LOG = $clog2(VLENB);
   localparam int unsigned GROUP_W = MAX_UOPS * PREG_W + UOP_IDX_W + 1;
   localparam int unsigned BUFFER_W = $clog2(INDEX_BUFFERS + 1);
   localparam int unsigned BUFFER_PTR_W = $clog2(INDEX_BUFFERS);  // a power of two
@@ -163,12 +172,21 @@ module kok_vlsu_egen
   logic [   XLEN-1:0] a_addr;  // element a_cur, or the base when indexed
   logic [   XLEN-1:0] a_multiple                                         [E];  // i times the stride
   logic [   XLEN-1:0] a_step;
+  logic [   XLEN-1:0] a_stride;
   logic [   XLEN-1:0] a_span;  // stride times the elements of a register
   logic [   XLEN-1:0] a_next_uop;  // element 0 of the next micro-op
   logic [UOP_IDX_W:0] a_regs_left;
   logic               a_first_reg;
   logic [LOCAL_W-1:0] a_per_reg;  // indices taken from one register
-  logic [        2:0] a_index_eighth;
+  logic [REG_OFFSET_W-1:0] a_index_offset;
+  logic               a_walk;
+  logic [        2:0] a_fields;
+  logic [        2:0] a_field;
+  logic [        2:0] a_load_field;
+  logic [   XLEN-1:0] a_seg;  // segment start of a walk
+  logic [   XLEN-1:0] a_seg_next;
+  logic               a_field_step;  // next field of the same segment
+  logic [LOCAL_W-1:0] a_count;  // elements per batch
   logic [8*VLENB-1:0] work;
   logic [LOCAL_W-1:0] work_left;
   logic               a_finished;
@@ -180,15 +198,13 @@ module kok_vlsu_egen
   logic [LOCAL_W-1:0] start_count;
   logic [LOCAL_W-1:0] start_per_reg;
   logic [   XLEN-1:0] start_multiple                                     [E];
-  logic [        2:0] start_index_eighth;
 
-  // A register holding fewer indices than the micro-op has elements is
-  // entered at a multiple of VLENB / 8.
-  assign start_index_eighth = 3'((start_elem_base << start_index_eew) >> (VLENB_LOG - 3));
-
+  // An index register that holds more indices than the micro-op has elements
+  // is entered at the micro-op's first element.
   always_comb begin
     start_count   = LOCAL_W'(VLENB >> start_eew);
-    start_per_reg = LOCAL_W'(VLENB >> start_index_eew);
+    start_per_reg = LOCAL_W'(VLENB >> start_index_eew)
+        - LOCAL_W'(start_index_offset >> start_index_eew);
     if (start_per_reg > start_count) start_per_reg = start_count;
     start_active = '0;
     unique case (start_eew)
@@ -208,11 +224,14 @@ module kok_vlsu_egen
 
   assign a_finished = a_stopped || (a_active == '0);
   assign a_form = a_busy && !a_finished && b_free && (!a_indexed || work_left != '0);
+  assign a_field_step = a_walk && a_active[0] && (a_field != a_fields);
+  assign a_count = a_walk ? LOCAL_W'(1) : LOCAL_W'(E);
+  assign a_seg_next = a_seg + (a_indexed ? '0 : a_stride);
 
   // The next index register is loaded as the last batch of the current one
   // leaves, so a register boundary costs no cycle.
   assign load_work = a_busy && a_indexed && !a_finished && a_regs_left != '0 && buffered != '0
-      && (work_left == '0 || (a_form && work_left == LOCAL_W'(E)));
+      && (work_left == '0 || (a_form && !a_field_step && work_left == a_count));
   // The first index register is taken as the micro-op starts when it is
   // already buffered.
   logic start_load;
@@ -237,9 +256,9 @@ module kok_vlsu_egen
         work_left <= start_load ? start_per_reg : '0;
       end else begin
         if (stop) a_stopped <= 1'b1;
-        if (a_form) begin
-          a_active  <= a_active >> E;
-          work_left <= work_left - LOCAL_W'(E);
+        if (a_form && !a_field_step) begin
+          a_active  <= a_active >> a_count;
+          work_left <= work_left - a_count;
         end
         if (load_work) work_left <= a_per_reg;
         if (a_finished && (a_regs_left == '0 || (buffer_pop && a_regs_left == 1))) a_busy <= 1'b0;
@@ -253,17 +272,31 @@ module kok_vlsu_egen
       a_eew          <= start_eew;
       a_index_eew    <= start_index_eew;
       a_cur          <= '0;
-      a_addr         <= (start_indexed || start_first) ? start_base : a_next_uop;
+      a_addr         <= start_restart ? start_base + (XLEN'(start_field) << start_eew) : a_next_uop;
+      a_seg          <= start_restart ? start_base : a_next_uop;
       a_multiple     <= start_multiple;
       a_step         <= start_stride << E_LOG;
-      a_span         <= start_stride << (VLENB_LOG - 32'(start_eew));
+      a_stride       <= start_stride;
+      a_span         <= start_stride << start_span_shift;
       a_regs_left    <= start_indexed ? start_regs - (UOP_IDX_W + 1)'(start_load) : '0;
       a_first_reg    <= !start_load;
       a_per_reg      <= start_per_reg;
-      a_index_eighth <= start_index_eighth;
+      a_index_offset <= start_index_offset;
+      a_walk         <= start_walk;
+      a_fields       <= start_fields;
+      a_field        <= '0;
+      a_load_field   <= start_field;
     end else begin
-      if (a_fresh) a_next_uop <= a_addr + a_span;
-      if (a_form) begin
+      if (a_fresh) a_next_uop <= (a_walk ? a_seg : a_addr) + a_span;
+      if (a_form && a_field_step) begin
+        a_field <= a_field + 1'b1;
+        a_addr  <= a_addr + (XLEN'(1) << a_eew);
+      end else if (a_form && a_walk) begin
+        a_field <= '0;
+        a_cur   <= a_cur + 1'b1;
+        a_seg   <= a_seg_next;
+        a_addr  <= a_seg_next;
+      end else if (a_form) begin
         a_cur <= a_cur + LOCAL_W'(E);
         if (!a_indexed) a_addr <= a_addr + a_step;
       end
@@ -277,17 +310,17 @@ module kok_vlsu_egen
   // WORK REGISTER
   // Indices are consumed from the bottom of the work register.
   logic [8*VLENB-1:0] work_shifted;
-  logic [        2:0] load_eighth;
-  logic [8*VLENB-1:0] work_loaded;
+  logic [REG_OFFSET_W-1:0] load_offset;
+  logic [     8*VLENB-1:0] work_loaded;
 
-  assign load_eighth  = a_first_reg ? a_index_eighth : '0;
-  assign work_loaded  = buffer_image[buffer_head] >> (VLENB * load_eighth);
-  assign work_shifted = work >> (8 * E << a_index_eew);
+  assign load_offset  = a_first_reg ? a_index_offset : '0;
+  assign work_loaded  = buffer_image[buffer_head] >> (8 * load_offset);
+  assign work_shifted = work >> ((8 * a_count) << a_index_eew);
 
   always_ff @(posedge clk) begin
-    if (start_load) work <= buffer_image[buffer_head] >> (VLENB * start_index_eighth);
+    if (start_load) work <= buffer_image[buffer_head] >> (8 * start_index_offset);
     else if (load_work) work <= work_loaded;
-    else if (a_form) work <= work_shifted;
+    else if (a_form && !a_field_step) work <= work_shifted;
   end
 
   // BATCH OF ELEMENT ADDRESSES
@@ -310,8 +343,13 @@ module kok_vlsu_egen
   logic [   XLEN-1:0] b_va                                                            [E];
   logic [LOCAL_W-1:0] b_cur;
   sew_e               b_eew;
+  logic               b_walk;
+  logic               b_probe;
+  logic [        2:0] b_field;
+  logic [        2:0] b_fields;
+  logic [REG_OFFSET_W-1:0] b_reg_offset;
   logic [  SLOTS-1:0] b_left;  // parts not yet requested
-  logic [  SLOTS-1:0] b_parts;  // b_left without the second parts of unsplit elements
+  logic [  SLOTS-1:0] b_parts;  // b_left without the parts and probes an element does not need
   logic [  SLOTS-1:0] taken_parts;
   logic [  SLOTS-1:0] b_remaining;
   logic               consume_last;
@@ -320,11 +358,12 @@ module kok_vlsu_egen
   assign consume_last = consume && (b_remaining == '0);
   assign b_free = (b_parts == '0) || consume_last;
 
-  // parts of every element
+  // parts and probes of every element
   logic   [LINE_VA_W-1:0] slot_line   [SLOTS];
   logic   [     XLEN-1:0] slot_address[SLOTS];
   piece_t                 slot_piece  [SLOTS];
   logic   [  LOCAL_W-1:0] slot_element[SLOTS];
+  logic   [    SLOTS-1:0] slot_probe;
   logic   [        E-1:0] batch_split;
 
   always_comb begin
@@ -332,28 +371,68 @@ module kok_vlsu_egen
       logic [LINE_OFFSET_W:0] offset;
       logic [LINE_OFFSET_W:0] first_length;
       logic [            3:0] size;
+      logic [PAGE_OFFSET_W:0] page_offset;
+      logic [PAGE_OFFSET_W:0] field_offset;
+      logic [PAGE_OFFSET_W:0] segment_offset;
+      logic [PAGE_OFFSET_W:0] segment_bytes;
+      logic                   own_later;  // segment starts on the page before the element
+      logic                   own_split;  // element crosses a page
+      logic                   segment_split;
+      logic                   probe_before;
+      logic                   probe_after;
+      logic [XLEN-PAGE_OFFSET_W-1:0] page;
+      logic [        XLEN-1:0] probe_address;
       size = 4'(1 << b_eew);
       offset = {1'b0, b_va[i][LINE_OFFSET_W-1:0]};
       batch_split[i] = (offset + (LINE_OFFSET_W + 1)'(size)) > (LINE_OFFSET_W + 1)'(LINE_BYTES);
       first_length = batch_split[i] ? (LINE_OFFSET_W + 1)'(LINE_BYTES) - offset
                                     : (LINE_OFFSET_W + 1)'(size);
-      b_parts[2*i] = b_left[2*i];
-      b_parts[2*i+1] = b_left[2*i+1] && batch_split[i];
-      slot_element[2*i] = b_cur + LOCAL_W'(i);
-      slot_element[2*i+1] = b_cur + LOCAL_W'(i);
-      slot_line[2*i] = b_va[i][XLEN-1:LINE_OFFSET_W];
-      slot_line[2*i+1] = b_va[i][XLEN-1:LINE_OFFSET_W] + 1'b1;
-      slot_address[2*i] = b_va[i];
-      slot_address[2*i+1] = {slot_line[2*i+1], {LINE_OFFSET_W{1'b0}}};
-      slot_piece[2*i] = '{
+
+      // Segment translation. A load field checks the page of the segment
+      // start and of the segment end as well as its own, and a store checks
+      // the second page of an element before its first part is written.
+      page_offset = {1'b0, b_va[i][PAGE_OFFSET_W-1:0]};
+      field_offset = (PAGE_OFFSET_W + 1)'(b_field) << b_eew;
+      segment_bytes = (PAGE_OFFSET_W + 1)'({1'b0, b_fields} + 4'd1) << b_eew;
+      own_later = page_offset < field_offset;
+      segment_offset = {1'b0, PAGE_OFFSET_W'(page_offset - field_offset)};
+      own_split = (page_offset + (PAGE_OFFSET_W + 1)'(size)) > (PAGE_OFFSET_W + 1)'(1 << PAGE_OFFSET_W);
+      segment_split = (segment_offset + segment_bytes) > (PAGE_OFFSET_W + 1)'(1 << PAGE_OFFSET_W);
+      probe_before = b_probe ? own_later : b_walk && own_split;
+      probe_after = b_probe && !own_later && segment_split && !own_split;
+      page = b_va[i][XLEN-1:PAGE_OFFSET_W];
+      probe_address = (b_probe && own_later)
+          ? {page - 1'b1, segment_offset[PAGE_OFFSET_W-1:0]} : {page + 1'b1, PAGE_OFFSET_W'(0)};
+
+      b_parts[SLOT_STEP*i]   = b_left[SLOT_STEP*i] && probe_before;
+      b_parts[SLOT_STEP*i+1] = b_left[SLOT_STEP*i+1];
+      b_parts[SLOT_STEP*i+2] = b_left[SLOT_STEP*i+2] && batch_split[i];
+      b_parts[SLOT_STEP*i+3] = b_left[SLOT_STEP*i+3] && probe_after;
+      for (int unsigned q = 0; q < SLOT_STEP; q++) begin
+        slot_element[SLOT_STEP*i+q] = b_cur + LOCAL_W'(i);
+        slot_probe[SLOT_STEP*i+q] = (q == 0 || q == 3);
+        slot_piece[SLOT_STEP*i+q] = '0;
+      end
+      slot_line[SLOT_STEP*i] = probe_address[XLEN-1:LINE_OFFSET_W];
+      slot_line[SLOT_STEP*i+1] = b_va[i][XLEN-1:LINE_OFFSET_W];
+      slot_line[SLOT_STEP*i+2] = b_va[i][XLEN-1:LINE_OFFSET_W] + 1'b1;
+      slot_line[SLOT_STEP*i+3] = probe_address[XLEN-1:LINE_OFFSET_W];
+      slot_address[SLOT_STEP*i] = probe_address;
+      slot_address[SLOT_STEP*i+1] = b_va[i];
+      slot_address[SLOT_STEP*i+2] = {slot_line[SLOT_STEP*i+2], {LINE_OFFSET_W{1'b0}}};
+      slot_address[SLOT_STEP*i+3] = probe_address;
+      slot_piece[SLOT_STEP*i+1] = '{
           valid: 1'b1,
-          reg_offset: REG_OFFSET_W'(slot_element[2*i] << b_eew),
+          field: b_walk ? b_field : 3'd0,
+          reg_offset: b_reg_offset + REG_OFFSET_W'(slot_element[SLOT_STEP*i] << b_eew),
           line_offset: b_va[i][LINE_OFFSET_W-1:0],
           length: 3'(first_length - 1'b1)
       };
-      slot_piece[2*i+1] = '{
+      slot_piece[SLOT_STEP*i+2] = '{
           valid: 1'b1,
-          reg_offset: REG_OFFSET_W'(slot_element[2*i] << b_eew) + REG_OFFSET_W'(first_length),
+          field: b_walk ? b_field : 3'd0,
+          reg_offset: b_reg_offset + REG_OFFSET_W'(slot_element[SLOT_STEP*i] << b_eew)
+              + REG_OFFSET_W'(first_length),
           line_offset: '0,
           length: 3'((LINE_OFFSET_W + 1)'(size) - first_length - 1'b1)
       };
@@ -362,7 +441,8 @@ module kok_vlsu_egen
 
   // Parts are taken in element order while they fall in the head line, up
   // to four. The first part in another line ends the request, so a store
-  // never writes a later element before an earlier one.
+  // never writes a later element before an earlier one. A probe that falls
+  // in the head line rides along without a piece.
   logic [LINE_VA_W-1:0] line_of_head;
   logic [    SLOTS-1:0] head_one;
 
@@ -384,25 +464,30 @@ module kok_vlsu_egen
           head_one[s] = 1'b1;
           line_of_head = slot_line[s];
         end
-        if (!blocked && slot_line[s] == line_of_head && taken < PIECES) begin
+        if (!blocked && slot_line[s] == line_of_head && (slot_probe[s] || taken < PIECES)) begin
           taken_parts[s] = 1'b1;
-          head_pieces[taken] = slot_piece[s];
-          taken++;
+          if (!slot_probe[s]) begin
+            head_pieces[taken] = slot_piece[s];
+            taken++;
+          end
         end else begin
           blocked = 1'b1;
         end
       end
     end
+    head_empty = (taken == 0);
   end
 
   always_comb begin
     head_element = '0;
     head_address = '0;
     head_bytes   = '0;
+    head_after   = 1'b0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       if (head_one[s]) begin
         head_element = slot_element[s];
         head_address = slot_address[s];
+        head_after   = (s % SLOT_STEP) == 3;
       end
     end
     for (int unsigned p = 0; p < PIECES; p++) begin
@@ -425,8 +510,7 @@ module kok_vlsu_egen
       b_left <= '0;
     end else if (a_form) begin
       for (int unsigned i = 0; i < E; i++) begin
-        b_left[2*i]   <= a_active[i];
-        b_left[2*i+1] <= a_active[i];
+        b_left[SLOT_STEP*i+:SLOT_STEP] <= (a_walk && i > 0) ? '0 : {SLOT_STEP{a_active[i]}};
       end
     end else begin
       b_left <= b_remaining;
@@ -438,6 +522,13 @@ module kok_vlsu_egen
       b_va  <= batch_va;
       b_cur <= a_cur;
       b_eew <= a_eew;
+      b_field <= a_walk ? a_field : a_load_field;
+    end
+    if (start) begin
+      b_walk       <= start_walk;
+      b_probe      <= start_probe;
+      b_fields     <= start_fields;
+      b_reg_offset <= start_reg_offset;
     end
   end
 

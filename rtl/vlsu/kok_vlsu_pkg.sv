@@ -25,6 +25,8 @@ package kok_vlsu_pkg;
   localparam int unsigned LINE_VA_W = XLEN - LINE_OFFSET_W;
   localparam int unsigned PIECES = 4;  // element parts coalesced into one line request
   localparam int unsigned INDEX_BUFFERS = 2;  // index registers fetched ahead
+  localparam int unsigned MAX_FIELDS = 8;
+  localparam int unsigned SHIFT_W = $clog2(XLEN);
 
   // VRF READ CLIENTS
   typedef enum logic [2:0] {
@@ -39,6 +41,7 @@ package kok_vlsu_pkg;
   // part of one element within a line request
   typedef struct packed {
     logic                     valid;
+    logic [2:0]               field;        // field register of a segment store
     logic [REG_OFFSET_W-1:0]  reg_offset;   // first register byte
     logic [LINE_OFFSET_W-1:0] line_offset;  // first line byte
     logic [2:0]               length;       // bytes minus one
@@ -60,6 +63,9 @@ package kok_vlsu_pkg;
     logic [PREG_W-1:0]        pdst;
     logic [PREG_W-1:0]        pold;
     logic [PREG_W-1:0]        pdata;
+    logic                     segment;  // segment store, data in the field registers
+    logic [2:0]               fields;   // fields minus one
+    logic [MAX_FIELDS-1:0][PREG_W-1:0] field_pregs;
     logic [ROB_IDX_W-1:0]     rob_idx;
     logic [LINE_OFFSET_W-1:0] offset;   // line offset of register byte 0, zero for elements
   } gen_start_t;

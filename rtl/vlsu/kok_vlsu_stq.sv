@@ -72,6 +72,9 @@ module kok_vlsu_stq
 
   logic [SMQ_DEPTH-1:0] gen_done;
   logic [PREG_W-1:0] pdata[SMQ_DEPTH];
+  logic [SMQ_DEPTH-1:0] segment;
+  logic [2:0] fields[SMQ_DEPTH];
+  logic [MAX_FIELDS-1:0][PREG_W-1:0] field_pregs[SMQ_DEPTH];
   logic [SQ_PTR_W-1:0] first_sq[SMQ_DEPTH];
   logic [REQ_COUNT_W-1:0] lines[SMQ_DEPTH];
   logic [VLENB-1:0] bytes[SMQ_DEPTH];
@@ -215,20 +218,52 @@ module kok_vlsu_stq
   logic fetch_complete;
   logic send_load;
 
+  // SEGMENT IMAGES
+  // A segment store reads every field register into one buffer, which the
+  // send stage reads in place. The slot of a segment store carries only its
+  // position in the drain order, and the next segment store waits for the
+  // buffer until the send stage is done with it.
+  logic [DLEN-1:0] seg_image[MAX_FIELDS][BEATS];
+  logic [8*VLENB-1:0] seg_flat[MAX_FIELDS];
+  logic seg_busy;
+  logic [2:0] fetch_field;
+  logic [2:0] fill_field;
+  logic [1:0] slot_segment;
+  logic [2:0] slot_fields[2];
+  logic fetch_started;
+  logic fetch_last_field;
+  logic fill_last_field;
+  logic s_segment;
+
   assign fetch_idx = fetch_ptr[SMQ_IDX_W-1:0];
   assign fetch_entry = (fetch_ptr != commit_ptr) && gen_done[fetch_idx];
-  assign drain_rd_valid = fetch_entry && (fetch_beat || !slot_used[alloc_slot])
-      && written[pdata[fetch_idx]] && (lines[fetch_idx] != '0);
-  assign drain_rd_preg = pdata[fetch_idx];
+  assign fetch_started = fetch_beat || (fetch_field != '0);
+  assign fetch_last_field = !segment[fetch_idx] || (fetch_field == fields[fetch_idx]);
+  assign drain_rd_preg = segment[fetch_idx] ? field_pregs[fetch_idx][fetch_field] : pdata[fetch_idx];
+  assign drain_rd_valid = fetch_entry
+      && (fetch_started || (!slot_used[alloc_slot] && !(segment[fetch_idx] && seg_busy)))
+      && written[drain_rd_preg] && (lines[fetch_idx] != '0);
   assign drain_rd_beat = fetch_beat;
   assign fetch_ask = drain_rd_valid && drain_rd_ready;
   assign image_idx = slot_idx[send_slot];
+  assign fill_last_field = !slot_segment[fill_slot] || (fill_field == slot_fields[fill_slot]);
   // The second beat is taken as it arrives, which saves a cycle per image.
   logic second_arriving;
 
-  assign second_arriving = drain_data_valid && drain_data_beat && (fill_slot == send_slot);
+  assign second_arriving = drain_data_valid && drain_data_beat && (fill_slot == send_slot)
+      && !slot_segment[send_slot];
   assign fetch_complete = slot_used[send_slot] && slot_got[send_slot][0]
       && (slot_got[send_slot][1] || second_arriving);
+
+  always_comb begin
+    for (int unsigned f = 0; f < MAX_FIELDS; f++) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned b = 0; b < BEATS; b++) begin
+          seg_flat[f][8*(LANE_REG_BYTES*l+8*b)+:64] = seg_image[f][b][64*l+:64];
+        end
+      end
+    end
+  end
 
   // SEND STAGE
   logic s_valid;
@@ -247,7 +282,7 @@ module kok_vlsu_stq
 
   // An entry with no lines reads no data and passes straight to the send
   // stage once every older image has left.
-  assign skip_empty = fetch_entry && !fetch_beat && (slot_used == '0)
+  assign skip_empty = fetch_entry && !fetch_started && (slot_used == '0)
       && (lines[fetch_idx] == '0) && (!s_valid || s_done);
 
   assign send_load = fetch_complete && (!s_valid || s_done);
@@ -255,6 +290,9 @@ module kok_vlsu_stq
   always_ff @(posedge clk) begin
     if (rst) begin
       fetch_beat <= 1'b0;
+      fetch_field <= '0;
+      fill_field <= '0;
+      seg_busy   <= 1'b0;
       slot_used  <= '0;
       slot_got   <= '{default: '0};
       alloc_slot <= 1'b0;
@@ -264,12 +302,20 @@ module kok_vlsu_stq
       if (fetch_ask) begin
         fetch_beat <= !fetch_beat;
         slot_used[alloc_slot] <= 1'b1;
-        if (fetch_beat) alloc_slot <= !alloc_slot;
+        if (fetch_beat) begin
+          fetch_field <= fetch_last_field ? '0 : fetch_field + 1'b1;
+          if (fetch_last_field) alloc_slot <= !alloc_slot;
+        end
+        if (!fetch_started && segment[fetch_idx]) seg_busy <= 1'b1;
       end
       if (drain_data_valid) begin
-        slot_got[fill_slot][drain_data_beat] <= 1'b1;
-        if (drain_data_beat) fill_slot <= !fill_slot;
+        if (fill_last_field) slot_got[fill_slot][drain_data_beat] <= 1'b1;
+        if (drain_data_beat) begin
+          fill_field <= fill_last_field ? '0 : fill_field + 1'b1;
+          if (fill_last_field) fill_slot <= !fill_slot;
+        end
       end
+      if (s_done && s_segment) seg_busy <= 1'b0;
       if (send_load) begin
         slot_used[send_slot] <= 1'b0;
         slot_got[send_slot]  <= '0;
@@ -279,8 +325,15 @@ module kok_vlsu_stq
   end
 
   always_ff @(posedge clk) begin
-    if (drain_data_valid) slot_data[fill_slot][drain_data_beat] <= drain_data;
-    if (fetch_ask && !fetch_beat) slot_idx[alloc_slot] <= fetch_idx;
+    if (drain_data_valid) begin
+      if (slot_segment[fill_slot]) seg_image[fill_field][drain_data_beat] <= drain_data;
+      else slot_data[fill_slot][drain_data_beat] <= drain_data;
+    end
+    if (fetch_ask && !fetch_started) begin
+      slot_idx[alloc_slot]     <= fetch_idx;
+      slot_segment[alloc_slot] <= segment[fetch_idx];
+      slot_fields[alloc_slot]  <= fields[fetch_idx];
+    end
   end
 
   // ALIGN THE REGISTER TO ITS LINES
@@ -297,11 +350,13 @@ module kok_vlsu_stq
 
   always_ff @(posedge clk) begin
     if (send_load) begin
+      s_segment <= slot_segment[send_slot];
       s_idx  <= image_idx;
       s_data <= (8 * SPAN_BYTES)'(fetch_image) << (8 * offset[image_idx]);
       s_strb <= SPAN_BYTES'(bytes[image_idx]) << offset[image_idx];
     end else if (skip_empty) begin
-      s_idx <= fetch_idx;
+      s_idx     <= fetch_idx;
+      s_segment <= 1'b0;
     end
   end
 
@@ -317,9 +372,13 @@ module kok_vlsu_stq
     logic [ 7:0] keep[PIECES];
     element_data = '0;
     element_strb = '0;
+    // Every piece of a segment store is active, because its generation
+    // stops before the first faulting part.
     for (int unsigned p = 0; p < PIECES; p++) begin
-      cut[p]  = 64'(s_data >> (8 * sq_rd_data.pieces[p].reg_offset));
-      keep[p] = 8'(s_strb >> sq_rd_data.pieces[p].reg_offset);
+      cut[p]  = s_segment ? 64'(seg_flat[sq_rd_data.pieces[p].field]
+                                >> (8 * sq_rd_data.pieces[p].reg_offset))
+                          : 64'(s_data >> (8 * sq_rd_data.pieces[p].reg_offset));
+      keep[p] = s_segment ? 8'hff : 8'(s_strb >> sq_rd_data.pieces[p].reg_offset);
     end
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
       for (int unsigned p = 0; p < PIECES; p++) begin
@@ -424,7 +483,7 @@ module kok_vlsu_stq
         needs_ack[sq_drain[SQ_IDX_W-1:0]] <= s_fire;
       end
       if (retire) sq_retire <= sq_retire + 1'b1;
-      if ((fetch_ask && fetch_beat) || skip_empty) begin
+      if ((fetch_ask && fetch_beat && fetch_last_field) || skip_empty) begin
         fetch_ptr <= fetch_ptr + 1'b1;
       end
       if (s_done) head <= head + 1'b1;
@@ -439,6 +498,9 @@ module kok_vlsu_stq
   always_ff @(posedge clk) begin
     if (start_valid && start.store) begin
       pdata[tail_idx]     <= start.pdata;
+      segment[tail_idx]   <= start.segment;
+      fields[tail_idx]    <= start.fields;
+      field_pregs[tail_idx] <= start.field_pregs;
       offset[tail_idx]    <= start.offset;
       first_sq[tail_idx]  <= sq_tail + SQ_PTR_W'(sq_taken);
       load_mark[tail_idx] <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
@@ -518,7 +580,10 @@ module kok_vlsu_stq
     for (int unsigned e = 0; e < SMQ_DEPTH; e++) begin
       if ((SMQ_IDX_W'(e) - head[SMQ_IDX_W-1:0]) < SMQ_IDX_W'(tail - head)
           || (tail - head) == PTR_W'(SMQ_DEPTH)) begin
-        busy_regs[pdata[e]] = 1'b1;
+        if (!segment[e]) busy_regs[pdata[e]] = 1'b1;
+        for (int unsigned f = 0; f < MAX_FIELDS; f++) begin
+          if (segment[e] && 3'(f) <= fields[e]) busy_regs[field_pregs[e][f]] = 1'b1;
+        end
       end
     end
   end
