@@ -82,16 +82,10 @@ SYNTHESIS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTHESIS_DIR) \
   BUILD=$(BUILD) DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=2
 
-# The line data now sits in the one-read wrapper, which tiles it onto
-# macros, and Yosys's memory_collect finds no other array past the flow's
-# limit of 4,096 bits. The limit stays raised for this target until a
-# synthesis of the large build confirms that.
-SYNTHESIS_MEMORY_MAX_BITS := 16384
-
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
 	TMPDIR=/tmp $(SYNTHESIS_FLOW) clean_synth
-	TMPDIR=/tmp $(SYNTHESIS_FLOW) SYNTH_MEMORY_MAX_BITS=$(SYNTHESIS_MEMORY_MAX_BITS) synth
+	TMPDIR=/tmp $(SYNTHESIS_FLOW) synth
 	rm -rf $(SYNTHESIS_REPORTS)/timing
 	TIMING_LIBS="$$($(SYNTHESIS_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	TIMING_NETLIST=$(SYNTHESIS_RESULTS)/1_2_yosys.v TIMING_TOP=$(SYNTH_TOP) \

@@ -396,16 +396,12 @@ RAM arrays
 ~~~~~~~~~~
 
 The flow refuses an inferred memory of more than 4,096 bits
-(``SYNTH_MEMORY_MAX_BITS``). The RAM wrappers map every larger
-``kok_ram_1r1w`` onto register file macros, as listed in the RAM macros
-section of the microarchitecture note. One array is still larger and outside
-a macro: the large build's line data (``u_lbuf.u_lines.u_data``, 32 x 512 in
-``kok_ram_2r1w``). ``make synth`` therefore raises the limit to 16,384 bits
-on the command line and synthesizes that array as flops, so the large
-build's cell count, area and paths through it are a pre-layout estimate.
-``syn/config.mk`` keeps the flow's limit, so ``make pnr`` will refuse that
-array until it moves to a macro wrapper. The small build has no array over
-the limit outside a macro.
+(``SYNTH_MEMORY_MAX_BITS``), and ``make synth`` keeps that limit. The RAM
+wrappers map every larger ``kok_ram_1r1w`` onto register file macros, as
+listed in the RAM macros section of the microarchitecture note, and the
+flow reads the macros as black boxes. The run of ``make synth BUILD=small``
+on the current RTL found 86 inferred memories and none past the limit. The
+largest is the line data at exactly 4,096 bits (8 x 512).
 
 Reports
 ~~~~~~~

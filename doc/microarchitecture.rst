@@ -158,15 +158,15 @@ We use the register file macros rather than the one-port ``fakeram``, because ev
      - ``fakeregfile_128x64``
      - 2
    * - Line data
-     - ``u_lbuf.u_lines.u_data``
+     - ``u_lbuf.u_data.u_ram``
      - large
      - 32 x 512
-     - flops today, ``fakeregfile_32x46`` planned
+     - ``fakeregfile_32x46``
      - 12
 
 Note that the 48 MSHRs leave 16 words of each 64-word macro unused. The small build's load-queue slots take 46-bit columns (552 bits for 512) because 32 words match the queue exactly, at about half the area of eight 64-word macros.
 
-The line data still uses ``kok_ram_2r1w``, because a store that hits a held line writes only its own bytes and no ASAP7 macro has a write mask. It can move to ``kok_ram_1r1w`` on twelve ``fakeregfile_32x46`` once the store update writes whole lines, merging the store bytes into a read of the line. Until then ``make synth`` keeps it in flops by raising the flow's memory limit. Every other array of the small build holds 4,096 bits or fewer (the line data exactly 4,096), and so do the register file banks of both builds (32 rows of 64 bits on the large build).
+The line data has one read and one write port like every other large array. A store that hits a held line reads the whole line, merges its own bytes and writes the line back two cycles later, because no ASAP7 macro has a write mask. Every other array holds 4,096 bits or fewer and stays in flops. On the small build these include the line data (8 x 512), and on both builds the register file banks (32 rows of 64 bits on the large build).
 
 The assertions in ``kok_ram_check`` are bound to every wrapper instance in the top-level tests. From the second cycle on, they require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch.
 
