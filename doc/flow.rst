@@ -421,6 +421,48 @@ design total fail the target.
 Results
 ~~~~~~~
 
+Neither build has been synthesized whole on the current RTL, which holds
+the new lane datapaths, the multiply and divide pipes and the line data on
+macros. Both runs were made on a machine shared with other jobs, at a load
+average near 45 on eight cores, with every job limited to six of them.
+
+- ``make synth BUILD=small`` was killed by the kernel's out-of-memory
+  handler after 58 minutes, at 7.0 GB, in the technology mapping of the
+  flow's fine synthesis, while other jobs held about half of the 24 GB. It got
+  through memory inference, which gave the memory count above.
+- ``make synth BUILD=large`` was stopped by hand after 70 minutes, still in
+  coarse synthesis at 2.4 GB. Its elaborated netlist is 3.5 times the small
+  build's, so it would have reached the small run's fatal step only hours
+  later and needed more memory than the machine had free.
+
+We therefore synthesized units alone with ``SYNTH_TOP``, from the same
+config and SDC. Each unit port gets the block's port constraints, so a path
+that crosses units is not timed whole. The table lists every run that
+finished, with its target, cell count, cell area and worst setup slack at
+the slow corner. None has a failing path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 10 26
+
+   * - Target
+     - Cells
+     - Area (um2)
+     - Slack (ps)
+     - Worst path
+   * - ``make synth BUILD=small SYNTH_TOP=kok_rob``
+     - 22,140
+     - 2,950
+     - 560
+     - an entry flop to ``ctrl.commit_mem``
+
+Every other unit of either build is not measured on this RTL. The lane run
+(``make synth BUILD=small SYNTH_TOP=kok_lane``) was still in synthesis when
+this was written.
+
+Earlier RTL
+~~~~~~~~~~~
+
 The small build was measured with ``make synth BUILD=small``, on the RTL as
 it stood before the last integration fixes (the line buffer's zeroing gate,
 the issue unit's busy hold after a load and the reorder buffer's squash
@@ -489,22 +531,12 @@ port it meets setup with 555 ps to spare, from ``cmd.net_cmd`` to a bank read
 register. This slack is not comparable with the block's, whose worst lane
 path starts in two other units.
 
-The lane with its rewritten datapath, which adds the multiply-accumulate
-and divide pipes, was not measured. Its run of the same target was stopped
-after 40 minutes in ABC on the loaded machine, past the half hour allowed
-for one synthesis run.
-
 The load-store unit of the small build was synthesized alone with
 ``make synth BUILD=small SYNTH_TOP=kok_vlsu`` once its load-queue slots had
 moved to twelve ``fakeregfile_32x46`` macros. It has 99,411 cells and
 14,100 um2 of area with the macros, against 183,311 cells in the block run
 above, and meets setup with 269 ps to spare, from ``ctrl.squash`` to
 ``mem_uop.ready``.
-
-The large build has not been measured yet. A run of
-``make synth BUILD=large`` spends most of its time in ABC, about ten minutes
-for each of the eight lane modules, and had not finished when these
-figures were written.
 
 Hold, the fast corner and post-layout timing are not checked by
 ``make synth``.
