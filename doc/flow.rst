@@ -455,6 +455,11 @@ the slow corner. None has a failing path.
      - 2,950
      - 560
      - an entry flop to ``ctrl.commit_mem``
+   * - ``make synth BUILD=small SYNTH_TOP=kok_rename``
+     - 14,383
+     - 1,750
+     - 360
+     - ``uop_in.uop`` to ``rob_alloc.ruop``, port to port
 
 Every other unit of either build is not measured on this RTL. The lane run
 (``make synth BUILD=small SYNTH_TOP=kok_lane``) was still in synthesis when
