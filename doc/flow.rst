@@ -460,6 +460,11 @@ the slow corner. None has a failing path.
      - 1,750
      - 360
      - ``uop_in.uop`` to ``rob_alloc.ruop``, port to port
+   * - ``make synth BUILD=small SYNTH_TOP=kok_sequencer``
+     - 5,801
+     - 802
+     - 672
+     - a dispatch queue flop to ``u_splitter.hold``
 
 Every other unit of either build is not measured on this RTL. The lane run
 (``make synth BUILD=small SYNTH_TOP=kok_lane``) was still in synthesis when
