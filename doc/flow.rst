@@ -464,7 +464,7 @@ the slow corner. None has a failing path.
      - 5,801
      - 802
      - 672
-     - a dispatch queue flop to ``u_splitter.hold``
+     - an unnamed flop to ``u_splitter.hold``
 
 Every other unit of either build is not measured on this RTL. The lane run
 (``make synth BUILD=small SYNTH_TOP=kok_lane``) was still in synthesis when
