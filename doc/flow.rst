@@ -465,10 +465,18 @@ the slow corner. None has a failing path.
      - 802
      - 672
      - an unnamed flop to ``u_splitter.hold``
+   * - ``make synth BUILD=small SYNTH_TOP=kok_xlu``
+     - 1,927
+     - 248
+     - 833
+     - ``ctrl.squash`` to ``xlu_done.valid``, port to port
 
-Every other unit of either build is not measured on this RTL. The lane run
-(``make synth BUILD=small SYNTH_TOP=kok_lane``) was still in synthesis when
-this was written.
+The cross-lane unit measured here holds only the mask fragment broadcast
+and the scalar results, because its permutation, reduction and mask engines
+are not instantiated in it yet. Every other unit of either build is not
+measured on this RTL. The lane run
+(``make synth BUILD=small SYNTH_TOP=kok_lane``) was stopped in ABC after an
+hour, so the lane's cell count after its datapath rewrite is not known.
 
 Earlier RTL
 ~~~~~~~~~~~
