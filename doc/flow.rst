@@ -439,7 +439,7 @@ We therefore synthesized units alone with ``SYNTH_TOP``, from the same
 config and SDC. Each unit port gets the block's port constraints, so a path
 that crosses units is not timed whole. The table lists every run that
 finished, with its target, cell count, cell area and worst setup slack at
-the slow corner. None has a failing path.
+the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -470,13 +470,25 @@ the slow corner. None has a failing path.
      - 248
      - 833
      - ``ctrl.squash`` to ``xlu_done.valid``, port to port
+   * - ``make synth BUILD=small SYNTH_TOP=kok_lane``
+     - 126,518
+     - 15,100
+     - -47
+     - ``mask_fragment`` port to ``g_pipe[0].u_pipe.w_result``
+
+The lane fails setup at five endpoints, by 142 ps in total. Every one of
+them starts at the ``mask_fragment`` port, which carries 667 ps of input
+delay, and runs through about 1.5 ns of carry and result logic in the
+first integer pipe to its ``w_result`` register. In the block the fragment
+comes from a cross-lane unit flop, so the path would gain most of its input
+delay back before wire delay is added, but the block run that would show it
+did not finish. The lane has 126,518 cells and 9,724 flops after its
+datapath rewrite, against 74,079 cells before.
 
 The cross-lane unit measured here holds only the mask fragment broadcast
 and the scalar results, because its permutation, reduction and mask engines
 are not instantiated in it yet. Every other unit of either build is not
-measured on this RTL. The lane run
-(``make synth BUILD=small SYNTH_TOP=kok_lane``) was stopped in ABC after an
-hour, so the lane's cell count after its datapath rewrite is not known.
+measured on this RTL.
 
 Earlier RTL
 ~~~~~~~~~~~
