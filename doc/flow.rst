@@ -569,16 +569,12 @@ RAM arrays
 ~~~~~~~~~~
 
 The flow refuses an inferred memory of more than 4,096 bits
-(``SYNTH_MEMORY_MAX_BITS``). The RAM wrappers map every larger
-``kok_ram_1r1w`` onto register file macros, as listed in the RAM macros
-section of the microarchitecture note. One array is still larger and outside
-a macro: the large build's line data (``u_lbuf.u_lines.u_data``, 32 x 512 in
-``kok_ram_2r1w``). ``make synth`` therefore raises the limit to 16,384 bits
-on the command line and synthesizes that array as flops, so the large
-build's cell count, area and paths through it are a pre-layout estimate.
-``syn/config.mk`` keeps the flow's limit, so ``make pnr`` will refuse that
-array until it moves to a macro wrapper. The small build has no array over
-the limit outside a macro.
+(``SYNTH_MEMORY_MAX_BITS``), and ``make synth`` keeps that limit. The RAM
+wrappers map every larger ``kok_ram_1r1w`` onto register file macros, as
+listed in the RAM macros section of the microarchitecture note, and the
+flow reads the macros as black boxes. The run of ``make synth BUILD=small``
+on the current RTL found 86 inferred memories and none past the limit. The
+largest is the line data at exactly 4,096 bits (8 x 512).
 
 Reports
 ~~~~~~~
@@ -597,6 +593,78 @@ design total fail the target.
 
 Results
 ~~~~~~~
+
+Neither build has been synthesized whole on the current RTL, which holds
+the new lane datapaths, the multiply and divide pipes and the line data on
+macros. Both runs were made on a machine shared with other jobs, at a load
+average near 45 on eight cores, with every job limited to six of them.
+
+- ``make synth BUILD=small`` was killed by the kernel's out-of-memory
+  handler after 58 minutes, at 7.0 GB, in the technology mapping of the
+  flow's fine synthesis, while other jobs held about half of the 24 GB. It got
+  through memory inference, which gave the memory count above.
+- ``make synth BUILD=large`` was stopped by hand after 70 minutes, still in
+  coarse synthesis at 2.4 GB. Its elaborated netlist is 3.5 times the small
+  build's, so it would have reached the small run's fatal step only hours
+  later and needed more memory than the machine had free.
+
+We therefore synthesized units alone with ``SYNTH_TOP``, from the same
+config and SDC. Each unit port gets the block's port constraints, so a path
+that crosses units is not timed whole. The table lists every run that
+finished, with its target, cell count, cell area and worst setup slack at
+the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 10 26
+
+   * - Target
+     - Cells
+     - Area (um2)
+     - Slack (ps)
+     - Worst path
+   * - ``make synth BUILD=small SYNTH_TOP=kok_rob``
+     - 22,140
+     - 2,950
+     - 560
+     - an entry flop to ``ctrl.commit_mem``
+   * - ``make synth BUILD=small SYNTH_TOP=kok_rename``
+     - 14,383
+     - 1,750
+     - 360
+     - ``uop_in.uop`` to ``rob_alloc.ruop``, port to port
+   * - ``make synth BUILD=small SYNTH_TOP=kok_sequencer``
+     - 5,801
+     - 802
+     - 672
+     - an unnamed flop to ``u_splitter.hold``
+   * - ``make synth BUILD=small SYNTH_TOP=kok_xlu``
+     - 1,927
+     - 248
+     - 833
+     - ``ctrl.squash`` to ``xlu_done.valid``, port to port
+   * - ``make synth BUILD=small SYNTH_TOP=kok_lane``
+     - 126,518
+     - 15,100
+     - -47
+     - ``mask_fragment`` port to ``g_pipe[0].u_pipe.w_result``
+
+The lane fails setup at five endpoints, by 142 ps in total. Every one of
+them starts at the ``mask_fragment`` port, which carries 667 ps of input
+delay, and runs through about 1.5 ns of carry and result logic in the
+first integer pipe to its ``w_result`` register. In the block the fragment
+comes from a cross-lane unit flop, so the path would gain most of its input
+delay back before wire delay is added, but the block run that would show it
+did not finish. The lane has 126,518 cells and 9,724 flops after its
+datapath rewrite, against 74,079 cells before.
+
+The cross-lane unit measured here holds only the mask fragment broadcast
+and the scalar results, because its permutation, reduction and mask engines
+are not instantiated in it yet. Every other unit of either build is not
+measured on this RTL.
+
+Earlier RTL
+~~~~~~~~~~~
 
 The small build was measured with ``make synth BUILD=small``, on the RTL as
 it stood before the last integration fixes (the line buffer's zeroing gate,
@@ -666,22 +734,12 @@ port it meets setup with 555 ps to spare, from ``cmd.net_cmd`` to a bank read
 register. This slack is not comparable with the block's, whose worst lane
 path starts in two other units.
 
-The lane with its rewritten datapath, which adds the multiply-accumulate
-and divide pipes, was not measured. Its run of the same target was stopped
-after 40 minutes in ABC on the loaded machine, past the half hour allowed
-for one synthesis run.
-
 The load-store unit of the small build was synthesized alone with
 ``make synth BUILD=small SYNTH_TOP=kok_vlsu`` once its load-queue slots had
 moved to twelve ``fakeregfile_32x46`` macros. It has 99,411 cells and
 14,100 um2 of area with the macros, against 183,311 cells in the block run
 above, and meets setup with 269 ps to spare, from ``ctrl.squash`` to
 ``mem_uop.ready``.
-
-The large build has not been measured yet. A run of
-``make synth BUILD=large`` spends most of its time in ABC, about ten minutes
-for each of the eight lane modules, and had not finished when these
-figures were written.
 
 Hold, the fast corner and post-layout timing are not checked by
 ``make synth``.
