@@ -51,11 +51,14 @@ four cycles, only it may be picked until it leaves. The slot table then drains
 within six cycles, so the oldest ready micro-op always leaves within a bound
 (the arithmetic queue checker asserts 16 cycles).
 
-The cross-lane head goes ahead of the arithmetic pick in the same cycle. It
-reserves its read slot first and the arithmetic pick sees the table with that
-read added. The head waits until every register it reads is ready, including
+The cross-lane head waits until every register it reads is ready, including
 each register of its source group (``pgroup``), because a gather, slide or
-compress reads the whole group.
+compress reads the whole group, and until its engine in ``kok_xlu`` is idle.
+Once selected, its registers are read one beat per cycle. Each beat, and each
+result write that the cross-lane unit asks for, reserves its slots ahead of
+the multiply and arithmetic picks of the same cycle, which see the table with
+them added. The cross-lane unit's own description gives the stream order and
+the write timing.
 
 The memory queue does not wait for readiness. The load-store unit checks
 ``mem_uop.written`` before it reads a source, an index register or a field
@@ -146,9 +149,12 @@ add one cycle to every entry except the v0 read.
    * - vd write
      - S+4
      - S+5
-   * - cross-lane vs2 read
-     - S+2
-     - not read
+   * - cross-lane stream beat, reserved in cycle T
+     - T+2
+     - T+2
+   * - cross-lane result write, granted in cycle G
+     - G+2
+     - G+3
    * - old vd read of a compare or carry-out
      - S+5
      - S+6
@@ -177,6 +183,8 @@ set again by the writer:
   is its first read cycle. A consumer selected in R0+2 reads its first operand
   (or v0) in R0+4, after the last write in R0+3. A compare or carry-out writes
   two cycles later and wakes at the end of R0+3.
+* A cross-lane result wakes its destination at the end of G+1, where G is
+  the cycle its write is granted, and sets ``written`` at the end of G+3.
 * ``vrf.done_valid`` is registered at the boundary. A load sets readiness one
   cycle after done, at the end of the cycle in which its last write lands.
 
@@ -189,7 +197,9 @@ reset, when every register holds zero.
 
 ``preg.issue_busy`` is the OR of every register named by a queued micro-op
 (source groups included), by a micro-op in the distribution register, by a
-masked micro-op waiting for its first read, by a pending cross-lane read, by
+masked micro-op waiting for its first read, by the cross-lane micro-op being
+streamed and its last reads, by every cross-lane destination not yet written
+(``xlu_busy``), by
 every micro-op in the pipes up to and including its last write cycle, and by
 the registered load done. It is built from registers only.
 

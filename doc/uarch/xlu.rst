@@ -2,10 +2,133 @@ Cross-lane unit
 ===============
 
 The cross-lane unit (``kok_xlu``) sits on the operand network between the bank
-reads of every lane and the function units. Today it does two jobs: it sends
-the v0 bits of a masked micro-op to every lane, and it executes ``vmv.x.s``.
-It also packs the mask results of compares and carry-outs. Its own micro-ops
-leave the in-order cross-lane queue of the issue unit.
+reads of every lane and the function units. It executes the micro-ops of the
+cross-lane queue (permutations, reductions, mask prefix and population ops,
+``vmv.x.s`` and the whole-register moves) in five engines, sends the v0 bits of
+a masked integer micro-op to every lane, and packs the mask results of
+compares and carry-outs.
+
+Operand network stream
+----------------------
+
+The cross-lane queue is in order. Its head is selected when every register it
+reads is ready, its whole source group included, and its engine is idle. The
+issue unit then reads the head's registers one beat per cycle on the lanes'
+``READ_NET`` port, in the order the engine takes them (see the stream contract
+below). Each beat reserves one read slot at ``OFF_NET_READ`` of the bank slot
+table before the multiply and arithmetic picks of the same cycle, so a beat
+either goes in the cycle it is offered or waits for a free read port of its
+bank. The engine receives the micro-op with the read of its first beat and
+every beat from a register, two cycles after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - S
+     - head selected, its register list loaded
+   * - T (from S+1)
+     - beat reserves its read slot, one per cycle, in stream order
+   * - T+1
+     - micro-op delivered to its engine with the first beat
+   * - T+2
+     - bank read in every lane (``net_cmd``)
+   * - T+4
+     - beat registered and taken by the engine
+
+The register list has fixed slots, and each engine uses some of them:
+v0, the two index registers, vs2, the running register (beat 0 only), the old
+destination, and the eight registers of the source group. ``vmv.x.s`` reads
+beat 0 of vs2 only, and a whole-register move reads both beats of vs2. The
+next head is selected only after the last beat of the previous one has been
+reserved.
+
+The engines merge into the old destination, also where ``vl`` covers the
+whole register (for example the elements below a ``vslideup`` offset). The
+sequencer leaves ``old_valid`` clear in that case, so the issue unit sets it
+for the queue's copy of every micro-op whose engine reads the old
+destination. The queue then waits for that register, and rename keeps it
+until the micro-op has read it.
+
+A beat that has waited four cycles for its read slot, and likewise a result
+write that has waited four cycles for its write slots, holds the multiply and
+arithmetic picks off until the table has drained, unless one of them is
+starving already. Picks reserve at most seven cycles ahead, so the wait is
+bounded.
+
+Result writes
+-------------
+
+Every engine that writes a register returns it as two full beats. One result
+at a time asks the issue unit for write slots (``xlu_wr_request`` with the
+destination). The issue unit grants the request when the write ports of the
+beat 0 bank at ``OFF_NET_WRITE`` and of the beat 1 bank one cycle later are
+free, and reserves both before the picks of the same cycle. The lanes write
+the two beats on their own write requester (``WRITE_NET``) two and three
+cycles after the grant, and the engine lets each beat go as it is written.
+
+We reserve a slot of the existing bank write port rather than adding a bank
+port, because the banks are 2R1W macros and the slot table already keeps
+every write port free of arbitration. Posting the write like the divider at
+the far end of the table would add seven cycles to every link of a reduction
+chain, while a request that is decided ahead of the picks can take the
+nearest free slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the grant
+     - Event
+   * - 1
+     - destination ready, so a consumer selected in cycle 2 reads it in
+       cycle 4 or later
+   * - 2, 3
+     - beat 0 and beat 1 written in every lane
+   * - 3
+     - ``written`` set at the end of the cycle
+
+Each engine finishes its micro-ops in order. The unit keeps a two-entry
+record queue per engine with the destination, whether the micro-op writes a
+register, and whether a squash dropped its scalar. The destinations of the
+records are reported in ``xlu_busy``, which the issue unit adds to
+``issue_busy``, so rename never frees a destination before its write.
+
+Squash
+------
+
+A squash does not flush the engines. An engine can hold the result of a
+committed micro-op while it captures a squashed one, so dropping its state
+would lose the committed result. Every micro-op already selected therefore
+runs to its end. The stream finishes its beats, and a squashed result is
+written to its own destination, which no live mapping uses and which
+``xlu_busy`` keeps out of the free list until then. Scalar results
+(``vmv.x.s``, ``vcpop.m``, ``vfirst.m``) commit only after they execute, so a
+scalar micro-op in flight at a squash is always squashed. Its record is
+marked and its result is not reported. Queued micro-ops that were not
+selected are dropped by the queue as before. The engines' ``flush`` input is
+tied off in the unit and remains for the engine testbench.
+
+Scalar results
+--------------
+
+``vmv.x.s`` reads beat 0 of vs2, which holds element 0 in lane 0 at every SEW.
+The move engine sign-extends the element from SEW to 64 bits. ``vcpop.m`` and
+``vfirst.m`` report from the mask engine. Both go out on ``xlu_done`` from a
+register, the mask engine first because its result has no ready, and a
+waiting move result goes in the next cycle. The reorder buffer stores the
+scalar with its entry, so a stalled response port never loses it.
+
+Whole-register moves
+--------------------
+
+``vmv1r.v`` to ``vmv8r.v`` run as one micro-op per register in the copy engine,
+which captures both beats of vs2 and returns them as the result. We use the
+cross-lane copy rather than the ALU because it needs no new datapath or
+decode in the lane pipes, only two registers of DLEN bits. It costs about ten
+cycles per register, so ``vmv8r.v`` takes about 80 cycles. The sequencer
+treats the moves as free of vtype, so they are legal with vill set and use
+evl.
 
 Mask fragment
 -------------
@@ -65,24 +188,6 @@ fragment, which every lane receives in its P2 stage.
 With LMUL above 1 each micro-op reads the previous micro-op's destination as
 old vd, so the mask destination is built as a renamed chain.
 
-Widening, narrowing and extension spreads are not built.
-
-Scalar move
------------
-
-``vmv.x.s`` reads beat 0 of vs2, which holds element 0 in lane 0 at every SEW.
-The unit sign-extends the element from SEW to 64 bits and reports it on
-``xlu_done`` with the micro-op's ``rob_idx`` three cycles after select. A
-squash clears both result stages, so no result is reported for a dropped
-micro-op.
-
-Limitations
------------
-
-Widening and narrowing spreads are not built. The permutation, reduction and
-mask engines below are built and tested on their own, but the unit does not
-connect them yet, so the sequencer still traps their instructions.
-
 Permutation, reduction and mask engines
 ---------------------------------------
 
@@ -92,9 +197,8 @@ network: ``kok_xlu_perm`` (``vrgather.vv/.vx/.vi``, ``vrgatherei16``,
 ``vslide1down`` and ``vcompress``), ``kok_xlu_reduce`` (every single-width
 integer reduction and ``vwredsum(u)``) and ``kok_xlu_maskops`` (``vcpop.m``,
 ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` and ``viota``). They are leaf
-modules with their own testbench. ``kok_xlu`` does not instantiate them yet,
-so none of these instructions can be reached from the top level, and the
-sequencer still traps them. ``vid`` stays with the ALU pipe.
+modules with their own testbench, instantiated by ``kok_xlu``. ``vid`` stays
+with the ALU pipe.
 
 Each engine takes one micro-op at a time. It receives the registers the
 micro-op reads as a stream of DLEN-bit beats from the operand network, in a
@@ -196,24 +300,34 @@ chain register that only the next micro-op reads.
      - ``op``, ``sew`` (``viota`` only), ``vl``, ``elem_base`` (``viota``
        only), ``mask_valid``
 
-A squashed micro-op that the network stops feeding must be removed with
-``flush``, because the engine would otherwise wait for its beats. Committed
-micro-ops are never flushed.
+A micro-op whose beats stop must be removed with ``flush``, because the
+engine would otherwise wait for them. ``kok_xlu`` never stops a stream, so it
+never flushes.
 
-The checkers bound to the engines (``kok_xlu_perm_check``,
-``kok_xlu_reduce_check``, ``kok_xlu_maskops_check``) assert the contract:
+One checker, ``kok_xlu_stream_check``, is bound to every valid/ready channel
+of the three engines (command, operand beats and result) and asserts the
+handshake:
 
-* no ready, result or scalar during reset
-* a command waiting for ready stays valid and unchanged
-* no beat is offered while ``in_ready`` is low, and the beats taken for a
-  micro-op equal the count in the table above, recomputed from the command
-* a result beat waiting for ready stays valid and unchanged, and beat 1
-  follows beat 0
+* no ready (command, beats) or valid (result) during reset
+* a transfer waiting for ready stays valid with its payload unchanged
+* no operand beat is offered while ``in_ready`` is low
+
+The engine checkers (``kok_xlu_perm_check``, ``kok_xlu_reduce_check``,
+``kok_xlu_maskops_check``) assert what differs between engines:
+
+* the beats taken for a micro-op equal the count in the table above,
+  recomputed from the command
+* beat 1 of the result follows beat 0
 * every result belongs to an accepted micro-op, at most two micro-ops are
   between command and last result beat, and a scalar is reported only for an
-  accepted ``vcpop.m`` or ``vfirst.m``, once
+  accepted ``vcpop.m`` or ``vfirst.m``, once, and never during reset
 * the op belongs to the engine, ``group_count`` is 1 to 8, and widening sums
   never arrive at SEW 64
+
+``kok_xlu_check`` asserts that the unit never offers a command or a beat that
+its engine cannot take, that every lane write was granted two cycles earlier
+and carries exactly one engine's result, and that no scalar is reported
+during a squash.
 
 Permutation engine
 ~~~~~~~~~~~~~~~~~~
@@ -347,8 +461,10 @@ command to result of each operation at full rate.
 Limitations
 ~~~~~~~~~~~
 
-* The engines are not wired into ``kok_xlu`` or the cross-lane queue, so no
-  top-level program runs them.
+* Widening, narrowing and extension spreads are not built.
+* The copy engine holds one micro-op at a time, and every engine returns one
+  result at a time, so whole-register moves and short micro-ops run at about
+  one register per ten cycles.
 * Slides stream the whole source group, although at most two source
   registers can reach one destination register. A network that skips the
   others would cut an LMUL 8 slide from 19 to 7 beats.

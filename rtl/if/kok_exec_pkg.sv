@@ -235,6 +235,69 @@ package kok_exec_pkg;
     return add_read('0, OFF_NET_READ, ruop.psrc2, 1'b0);
   endfunction
 
+  // CROSS-LANE STREAM
+  // Engines of the cross-lane unit. Each takes one micro-op at a time and
+  // receives its registers as a stream of beats over the operand network.
+  typedef enum logic [2:0] {
+    XLU_PERM   = 3'd0,
+    XLU_REDUCE = 3'd1,
+    XLU_MASK   = 3'd2,
+    XLU_MOVE   = 3'd3,  // vmv.x.s
+    XLU_COPY   = 3'd4   // whole-register move
+  } xlu_engine_e;
+
+  localparam int unsigned XLU_ENGINES = 5;
+  localparam int unsigned OFF_NET_WRITE = 2;  // result beat 0, beat 1 follows
+  localparam int unsigned NET_WAKE = 1;  // grant to readiness, in cycles
+
+  function automatic xlu_engine_e xlu_engine(op_e op);
+    unique case (op)
+      OP_REDSUM, OP_REDAND, OP_REDOR, OP_REDXOR, OP_REDMINU, OP_REDMIN, OP_REDMAXU, OP_REDMAX,
+          OP_WREDSUMU, OP_WREDSUM:
+      return XLU_REDUCE;
+      OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA: return XLU_MASK;
+      OP_MV_X_S: return XLU_MOVE;
+      OP_MVNR: return XLU_COPY;
+      default: return XLU_PERM;
+    endcase
+  endfunction
+
+  // Registers of a cross-lane micro-op in the order its engine takes them.
+  // Every slot is sent as beat 0 then beat 1, or beat 0 alone when single.
+  localparam int unsigned STREAM_FIXED = 6;  // v0, two index, vs2, running, old
+  localparam int unsigned STREAM_SLOTS = STREAM_FIXED + MAX_UOPS;
+
+  typedef struct packed {
+    logic [STREAM_SLOTS-1:0]             valid;
+    logic [STREAM_SLOTS-1:0]             single;
+    logic [STREAM_SLOTS-1:0][PREG_W-1:0] preg;
+  } stream_t;
+
+  function automatic stream_t stream_of(ruop_t ruop);
+    stream_t     result = '0;
+    xlu_engine_e engine = xlu_engine(ruop.uop.op);
+    logic        perm = engine == XLU_PERM;
+    result.preg[0] = ruop.pmask;
+    result.preg[1] = ruop.psrc1;
+    result.preg[2] = ruop.psrc3;
+    result.preg[3] = ruop.psrc2;
+    result.preg[4] = ruop.uop.first ? ruop.psrc1 : ruop.pold;
+    result.preg[5] = ruop.pold;
+    for (int unsigned k = 0; k < MAX_UOPS; k++) result.preg[STREAM_FIXED+k] = ruop.pgroup[k];
+    result.valid[0] = ruop.uop.mask_valid && ruop.uop.op != OP_COMPRESS
+        && engine inside {XLU_PERM, XLU_REDUCE, XLU_MASK};
+    result.valid[1] = perm && ruop.uop.src1_valid && !ruop.uop.use_scalar;
+    result.valid[2] = perm && ruop.uop.op == OP_RGATHEREI16 && ruop.uop.src3_valid;
+    result.valid[3] = !perm;
+    result.valid[4] = engine == XLU_REDUCE;
+    result.valid[5] = perm || engine == XLU_REDUCE
+        || (engine == XLU_MASK && !(ruop.uop.op inside {OP_CPOP, OP_FIRST}));
+    if (perm) result.valid[STREAM_SLOTS-1:STREAM_FIXED] = ruop.pgroup_valid;
+    result.single[3] = engine == XLU_MOVE;
+    result.single[4] = 1'b1;
+    return result;
+  endfunction
+
   function automatic logic [PHYS_REGS-1:0] preg_bit(logic valid, logic [PREG_W-1:0] preg);
     return valid ? (PHYS_REGS'(1) << preg) : '0;
   endfunction

@@ -17,6 +17,25 @@ interface kok_lane_if;
   mask_cmd_t mask_cmd;  // v0 read this cycle
   net_cmd_t net_cmd;  // cross-lane source read this cycle
 
+  // cross-lane micro-op, with the read of its first beat
+  logic xlu_cmd_valid;
+  // The engines read only some fields of the micro-op.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ruop_t xlu_cmd_ruop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic xlu_cmd_drop;  // squashed scalar result, not reported
+  logic [XLU_ENGINES-1:0] xlu_free;  // engine idle, registered
+
+  // cross-lane result writes, beat 0 then beat 1
+  logic xlu_wr_request;
+  logic [PREG_W-1:0] xlu_wr_preg;
+  logic xlu_wr_grant;
+  logic net_wr_valid;
+  logic [PREG_W-1:0] net_wr_preg;
+  logic net_wr_beat;
+  logic [DLEN-1:0] net_wr_data;
+  logic [PHYS_REGS-1:0] xlu_busy;  // destinations not yet written
+
   // load-store unit port, registered in the issue unit
   logic vrf_rd_valid;
   logic [PREG_W-1:0] vrf_rd_preg;
@@ -37,6 +56,17 @@ interface kok_lane_if;
       output div_write_beat,
       output mask_cmd,
       output net_cmd,
+      output xlu_cmd_valid,
+      output xlu_cmd_ruop,
+      output xlu_cmd_drop,
+      input xlu_free,
+      input xlu_wr_request,
+      input xlu_wr_preg,
+      output xlu_wr_grant,
+      output net_wr_valid,
+      output net_wr_preg,
+      output net_wr_beat,
+      input xlu_busy,
       output vrf_rd_valid,
       output vrf_rd_preg,
       output vrf_rd_beat,
@@ -56,6 +86,10 @@ interface kok_lane_if;
       input div_write_beat,
       input mask_cmd,
       input net_cmd,
+      input net_wr_valid,
+      input net_wr_preg,
+      input net_wr_beat,
+      input net_wr_data,
       input vrf_rd_valid,
       input vrf_rd_preg,
       input vrf_rd_beat,
@@ -65,6 +99,21 @@ interface kok_lane_if;
       input vrf_wr_data,
       input vrf_wr_strb
   );
-  modport xlu(input pipe_cmd, input mask_cmd, input net_cmd);
+  modport xlu(
+      input pipe_cmd,
+      input mask_cmd,
+      input net_cmd,
+      input xlu_cmd_valid,
+      input xlu_cmd_ruop,
+      input xlu_cmd_drop,
+      output xlu_free,
+      output xlu_wr_request,
+      output xlu_wr_preg,
+      input xlu_wr_grant,
+      input net_wr_valid,
+      input net_wr_beat,
+      output net_wr_data,
+      output xlu_busy
+  );
 
 endinterface

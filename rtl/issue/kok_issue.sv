@@ -79,6 +79,36 @@ module kok_issue
   assign in_accept = |push;
 
 
+  // CROSS-LANE STREAM STATE
+  localparam int unsigned STARVE_LIMIT = 4;
+  localparam int unsigned STARVE_W = 3;
+  localparam int unsigned STREAM_SLOT_W = $clog2(STREAM_SLOTS);
+  logic stream_active;
+  stream_t stream;
+  ruop_t stream_ruop;
+  logic stream_beat;
+  logic stream_first;
+  logic stream_drop;
+  logic [STREAM_SLOTS-1:0] stream_rest;
+  logic [STREAM_SLOT_W-1:0] stream_slot;
+  logic [PREG_W-1:0] stream_preg;
+  logic stream_single;
+  logic stream_end;
+  logic net_go;
+  logic net_wr_go;
+  logic stream_starving;
+  logic stream_hold;
+  logic [STARVE_W-1:0] stream_wait;
+  logic [STARVE_W-1:0] net_wr_wait;
+  logic net_dist_valid;
+  logic net_dist_first;
+  logic [PREG_W-1:0] net_dist_preg;
+  logic net_dist_beat;
+  logic [2:0] net_wr_stage;
+  logic [PREG_W-1:0] net_wr_stage_preg[3];
+  logic [PHYS_REGS-1:0] net_wake_pregs;
+  logic [PHYS_REGS-1:0] net_finish_pregs;
+
   // READINESS
   logic [PHYS_REGS-1:0] preg_ready;
   logic [PHYS_REGS-1:0] written;
@@ -100,7 +130,7 @@ module kok_issue
   ) | preg_bit(
       flight[PACK_WAKE].valid && flight[PACK_WAKE].dst_valid && flight[PACK_WAKE].pack,
       flight[PACK_WAKE].pdst
-  ) | mul_wake_pregs;
+  ) | mul_wake_pregs | net_wake_pregs;
   assign load_done_pregs = preg_bit(load_done, load_done_preg);
   assign finish_pregs = preg_bit(
       flight[FLIGHT_LAST_WRITE].valid && flight[FLIGHT_LAST_WRITE].dst_valid
@@ -110,7 +140,7 @@ module kok_issue
       flight[PACK_LAST_WRITE].valid && flight[PACK_LAST_WRITE].dst_valid
           && flight[PACK_LAST_WRITE].pack,
       flight[PACK_LAST_WRITE].pdst
-  ) | mul_finish_pregs;
+  ) | mul_finish_pregs | net_finish_pregs;
 
   // Load done is registered at the boundary, so a loaded register becomes
   // ready and written one cycle after done, when its last write has landed.
@@ -170,7 +200,7 @@ module kok_issue
       .push          (push[QUEUE_ARITH]),
       .push_ruop     (issue_in.ruop),
       .push_ready    (queue_space[QUEUE_ARITH]),
-      .select_enable (select_enable && !mul_starving),
+      .select_enable (select_enable && !mul_starving && !stream_hold),
       .preg_ready    (preg_ready),
       .slots_used    (slots_with_mul),
       .mask_taken    (mul_mask_taken),
@@ -187,8 +217,17 @@ module kok_issue
 
   logic xlu_head_valid;
   ruop_t xlu_head;
+  ruop_t xlu_push_ruop;
   logic xlu_sel;
   logic [PHYS_REGS-1:0] xlu_pregs;
+
+  // The engines merge into the old destination even where vl covers the
+  // whole register (elements below a slide offset), so the queue waits for
+  // it and holds it busy.
+  always_comb begin
+    xlu_push_ruop = issue_in.ruop;
+    if (stream_of(issue_in.ruop).valid[STREAM_FIXED-1]) xlu_push_ruop.uop.old_valid = 1'b1;
+  end
 
   kok_issue_fifo #(
       .DEPTH(XLU_DEPTH)
@@ -199,7 +238,7 @@ module kok_issue
       .commit_valid  (ctrl.commit_valid),
       .commit_rob_idx(ctrl.commit_rob_idx),
       .push          (push[QUEUE_XLU]),
-      .push_ruop     (issue_in.ruop),
+      .push_ruop     (xlu_push_ruop),
       .push_ready    (queue_space[QUEUE_XLU]),
       .head_valid    (xlu_head_valid),
       .head_ruop     (xlu_head),
@@ -229,16 +268,92 @@ module kok_issue
 
   assign mem_pop = mem_uop.valid && mem_uop.ready;
 
-  // CROSS-LANE SELECT
-  // The cross-lane head takes its read slot ahead of the integer pipes, so
-  // the in-order queue never waits behind a stream of integer micro-ops.
+  // CROSS-LANE STREAM
+  // The head is selected once its engine is idle and every register it
+  // reads is ready. Its registers are then read one beat per cycle, each
+  // beat taking a read slot at OFF_NET_READ ahead of the integer pipes.
+
+  always_comb begin
+    stream_slot = '0;
+    for (int k = STREAM_SLOTS - 1; k >= 0; k--) begin
+      if (stream.valid[k]) stream_slot = STREAM_SLOT_W'(k);
+    end
+    stream_rest = stream.valid & ~(STREAM_SLOTS'(1) << stream_slot);
+  end
+
+  assign stream_preg = stream.preg[stream_slot];
+  assign stream_single = stream.single[stream_slot];
+  assign stream_end = (stream_beat || stream_single) && stream_rest == '0;
+
+  // The engine flags are registered, so they do not yet show a command
+  // taken in this cycle.
   assign xlu_sel = select_enable && !arith_starving && !mul_starving && xlu_head_valid
-      && all_sources_ready(
-      xlu_head, preg_ready
-  ) && slots_fit(
-      slots_used, net_slots(xlu_head)
-  );
-  assign net_want = xlu_sel ? net_slots(xlu_head) : '0;
+      && !stream_active && !lanes.xlu_cmd_valid
+      && lanes.xlu_free[xlu_engine(xlu_head.uop.op)] && all_sources_ready(xlu_head, preg_ready);
+
+  assign net_go = stream_active
+      && slots_used.reads[OFF_NET_READ][bank_of(stream_preg, stream_beat)]
+      < port_count_t'(READ_PORTS);
+
+  // A stream beat or a result write that has waited STARVE_LIMIT cycles
+  // holds the other picks off until the table drains, unless one of them
+  // is starving already.
+  assign stream_starving = stream_wait == STARVE_W'(STARVE_LIMIT)
+      || net_wr_wait == STARVE_W'(STARVE_LIMIT);
+  assign stream_hold = stream_starving && !arith_starving && !mul_starving;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stream_active <= 1'b0;
+      stream_wait <= '0;
+      net_wr_wait <= '0;
+    end else begin
+      if (xlu_sel) stream_active <= 1'b1;
+      else if (net_go && stream_end) stream_active <= 1'b0;
+      if (!stream_active || net_go) stream_wait <= '0;
+      else if (stream_wait != STARVE_W'(STARVE_LIMIT)) stream_wait <= stream_wait + 1'b1;
+      if (!lanes.xlu_wr_request || net_wr_go) net_wr_wait <= '0;
+      else if (net_wr_wait != STARVE_W'(STARVE_LIMIT)) net_wr_wait <= net_wr_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xlu_sel) begin
+      stream <= stream_of(xlu_head);
+      stream_ruop <= xlu_head;
+      stream_beat <= 1'b0;
+      stream_first <= 1'b1;
+      stream_drop <= 1'b0;
+    end else begin
+      if (ctrl.squash) stream_drop <= 1'b1;
+      if (net_go) begin
+        stream_first <= 1'b0;
+        if (stream_beat || stream_single) begin
+          stream.valid <= stream_rest;
+          stream_beat  <= 1'b0;
+        end else begin
+          stream_beat <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A result write takes beat 0 at OFF_NET_WRITE and beat 1 one cycle later.
+  function automatic bank_slots_t net_write_slots(logic [PREG_W-1:0] dst);
+    bank_slots_t result = add_write('0, OFF_NET_WRITE, dst, 1'b0);
+    return add_write(result, OFF_NET_WRITE + 1, dst, 1'b1);
+  endfunction
+
+  assign net_wr_go = lanes.xlu_wr_request && init_done
+      && slots_fit(slots_used, net_write_slots(lanes.xlu_wr_preg));
+  assign lanes.xlu_wr_grant = net_wr_go;
+
+  always_comb begin
+    net_want = '0;
+    if (net_go) net_want = add_read(net_want, OFF_NET_READ, stream_preg, stream_beat);
+    if (net_wr_go) net_want = slots_add(net_want, net_write_slots(lanes.xlu_wr_preg));
+  end
+
   assign slots_with_net = slots_add(slots_used, net_want);
   assign arith_want = arith_sel ? arith_sel_slots : '0;
   assign slots_with_mul = slots_add(slots_with_net, mul_want);
@@ -281,7 +396,7 @@ module kok_issue
       .push          (push[QUEUE_MUL]),
       .push_ruop     (issue_in.ruop),
       .push_ready    (queue_space[QUEUE_MUL]),
-      .select_enable (select_enable),
+      .select_enable (select_enable && !stream_hold),
       .preg_ready    (preg_ready),
       .slots_used    (slots_with_net),
       .want          (mul_want),
@@ -313,22 +428,30 @@ module kok_issue
   ruop_t dist_ruop;
   logic  dist_masked;
   logic  dist_pipe;
-  logic  net_dist_valid;
-  ruop_t net_dist;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       dist_valid <= 1'b0;
       net_dist_valid <= 1'b0;
+      net_dist_first <= 1'b0;
     end else begin
       dist_valid <= arith_sel;
-      net_dist_valid <= xlu_sel;
+      net_dist_valid <= net_go;
+      net_dist_first <= net_go && stream_first;
     end
     dist_ruop <= arith_sel_ruop;
     dist_masked <= arith_sel_masked;
     dist_pipe <= arith_sel_pipe;
-    net_dist <= xlu_head;
+    net_dist_preg <= stream_preg;
+    net_dist_beat <= stream_beat;
   end
+
+  // The micro-op reaches the cross-lane unit with the read of its first
+  // beat. The stream register still holds it, because a new head is
+  // selected only after the last beat has left.
+  assign lanes.xlu_cmd_valid = net_dist_first;
+  assign lanes.xlu_cmd_ruop  = stream_ruop;
+  assign lanes.xlu_cmd_drop  = stream_drop;
 
   // PIPE SEQUENCING
   // Pipe r0_pipe reads its first beat two cycles after select. The pipes
@@ -391,8 +514,7 @@ module kok_issue
       mask_hold_valid <= dist_valid && dist_masked;
       mask_hold_report <= dist_ruop.uop.exec_commit && !ctrl.squash;
       mask_cmd.valid <= (dist_valid && dist_masked) || mul_mask_valid;
-      // A squash catches a reporting micro-op here or in the cross-lane unit.
-      net_cmd.valid <= net_dist_valid && !(ctrl.squash && net_dist.uop.exec_commit);
+      net_cmd.valid <= net_dist_valid;
       for (int unsigned p = 0; p < INT_PIPES; p++) begin
         if (pipe_cmd[p].valid && !pipe_cmd[p].beat) pipe_cmd[p].beat <= 1'b1;
         else if (pipe_start[p]) pipe_cmd[p] <= make_cmd(start_ruop);
@@ -406,16 +528,35 @@ module kok_issue
     mask_hold_pipe <= dist_pipe;
     mask_cmd.preg <= mul_mask_valid ? mul_mask_preg : dist_ruop.pmask;
     mask_cmd.elem_base <= mul_mask_valid ? mul_mask_elem_base : dist_ruop.uop.elem_base;
-    net_cmd.op <= net_dist.uop.op;
-    net_cmd.sew <= net_dist.uop.sew;
-    net_cmd.preg <= net_dist.psrc2;
-    net_cmd.beat <= 1'b0;
-    net_cmd.rob_idx <= net_dist.rob_idx;
+    net_cmd.op <= stream_ruop.uop.op;
+    net_cmd.sew <= stream_ruop.uop.sew;
+    net_cmd.preg <= net_dist_preg;
+    net_cmd.beat <= net_dist_beat;
+    net_cmd.rob_idx <= stream_ruop.rob_idx;
   end
 
   assign lanes.pipe_cmd = pipe_cmd;
   assign lanes.mask_cmd = mask_cmd;
   assign lanes.net_cmd  = net_cmd;
+
+  // CROSS-LANE RESULT WRITES
+  // A granted write reaches the lanes two cycles later, beat 0 then beat 1.
+  // Its register wakes NET_WAKE cycles after the grant, so a consumer reads
+  // beat 0 after it is written, v0 reads included.
+
+  always_ff @(posedge clk) begin
+    if (rst) net_wr_stage <= '0;
+    else net_wr_stage <= {net_wr_stage[1:0], net_wr_go};
+    net_wr_stage_preg[0] <= lanes.xlu_wr_preg;
+    net_wr_stage_preg[1] <= net_wr_stage_preg[0];
+    net_wr_stage_preg[2] <= net_wr_stage_preg[1];
+  end
+
+  assign lanes.net_wr_valid = net_wr_stage[1] || net_wr_stage[2];
+  assign lanes.net_wr_beat = net_wr_stage[2];
+  assign lanes.net_wr_preg = net_wr_stage[2] ? net_wr_stage_preg[2] : net_wr_stage_preg[1];
+  assign net_wake_pregs = preg_bit(net_wr_stage[NET_WAKE-1], net_wr_stage_preg[NET_WAKE-1]);
+  assign net_finish_pregs = preg_bit(net_wr_stage[2], net_wr_stage_preg[2]);
 
   // FLIGHT RECORD
   always_ff @(posedge clk) begin
@@ -541,8 +682,9 @@ module kok_issue
     preg.issue_busy = arith_pregs | mul_pregs | xlu_pregs | mem_pregs;
     if (dist_valid) preg.issue_busy |= ruop_pregs(dist_ruop);
     if (mask_hold_valid) preg.issue_busy |= ruop_pregs(mask_hold);
-    if (net_dist_valid) preg.issue_busy |= ruop_pregs(net_dist);
+    if (stream_active || net_dist_valid) preg.issue_busy |= ruop_pregs(stream_ruop);
     if (net_cmd.valid) preg.issue_busy |= preg_bit(1'b1, net_cmd.preg);
+    preg.issue_busy |= lanes.xlu_busy;
     for (int unsigned s = 0; s < FLIGHT_STAGES; s++) preg.issue_busy |= flight[s].pregs;
     preg.issue_busy |= load_done_pregs;
   end

@@ -14,7 +14,7 @@ module kok_issue_check
     // slot table
     input bank_slots_t slots_used,
     input bank_slots_t slots_with_net,
-    input logic        xlu_sel,
+    input logic        net_take,      // stream beat or result write
     input bank_slots_t net_want,
     input logic        arith_sel,
     input bank_slots_t arith_want,
@@ -55,7 +55,7 @@ module kok_issue_check
 
   // SLOTS
   a_net_slots_free :
-  assert property (@(posedge clk) disable iff (rst) xlu_sel |-> slots_fit(slots_used, net_want));
+  assert property (@(posedge clk) disable iff (rst) net_take |-> slots_fit(slots_used, net_want));
 
   a_arith_slots_free :
   assert property (@(posedge clk) disable iff (rst) arith_sel |-> slots_fit(
@@ -184,7 +184,7 @@ bind kok_issue kok_issue_check #(
     .init_done       (init_done),
     .slots_used      (slots_used),
     .slots_with_net  (slots_with_net),
-    .xlu_sel         (xlu_sel),
+    .net_take        (net_go || net_wr_go),
     .net_want        (net_want),
     .arith_sel       (arith_sel),
     .arith_want      (arith_want),

@@ -51,6 +51,7 @@ module kok_lane
     WRITE_MAC,
     WRITE_DIV,
     WRITE_PACK,
+    WRITE_NET,
     WRITERS
   } writer_e;
 
@@ -349,6 +350,11 @@ module kok_lane
     wr_beat[WRITE_PACK]  = pack_wr_beat[PIPE_ALU];
     wr_data[WRITE_PACK]  = pack_wr_data[PIPE_ALU];
     wr_strb[WRITE_PACK]  = '1;
+    wr_valid[WRITE_NET]  = cmd.net_wr_valid;
+    wr_preg[WRITE_NET]   = cmd.net_wr_preg;
+    wr_beat[WRITE_NET]   = cmd.net_wr_beat;
+    wr_data[WRITE_NET]   = cmd.net_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
+    wr_strb[WRITE_NET]   = '1;
   end
 
   // WRITE PORTS

@@ -104,37 +104,339 @@ module kok_xlu
     end
   end
 
-  // SCALAR MOVE
-  // Element 0 of every register sits in lane 0, beat 0.
+  // NETWORK BEATS
+  // A beat read in cycle c leaves the banks in c+1 and reaches its engine
+  // from a register in c+2. Each beat carries its engine, because the first
+  // beat of the next micro-op can follow the last beat of the previous one.
   logic read_valid;
+  xlu_engine_e read_engine;
   sew_e read_sew;
   logic [ROB_IDX_W-1:0] read_rob_idx;
+  logic beat_valid;
+  xlu_engine_e beat_engine;
+  sew_e beat_sew;
+  logic [ROB_IDX_W-1:0] beat_rob_idx;
+  logic [DLEN-1:0] beat_data;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_valid <= 1'b0;
+      beat_valid <= 1'b0;
+    end else begin
+      read_valid <= cmd.net_cmd.valid;
+      beat_valid <= read_valid;
+    end
+    read_engine <= xlu_engine(cmd.net_cmd.op);
+    read_sew <= cmd.net_cmd.sew;
+    read_rob_idx <= cmd.net_cmd.rob_idx;
+    beat_engine <= read_engine;
+    beat_sew <= read_sew;
+    beat_rob_idx <= read_rob_idx;
+    beat_data <= net_slices;
+  end
+
+  // ENGINES
+  logic [XLU_ENGINES-1:0] engine_cmd;
+  logic [XLU_ENGINES-1:0] engine_cmd_ready;
+  logic [XLU_ENGINES-1:0] engine_in;
+  logic [XLU_ENGINES-1:0] engine_in_ready;
+  logic [XLU_ENGINES-1:0] engine_out_valid;
+  logic [XLU_ENGINES-1:0] engine_out_ready;
+  logic [XLU_ENGINES-1:0] engine_out_beat;
+  logic [DLEN-1:0] engine_out_data[XLU_ENGINES];
+  logic mask_done_valid;
+  logic [ROB_IDX_W-1:0] mask_done_rob_idx;
+  logic [XLEN-1:0] mask_done_scalar;
+  uop_t cmd_uop;
+
+  assign cmd_uop = cmd.xlu_cmd_ruop.uop;
+
+  always_comb begin
+    for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
+      engine_cmd[e] = cmd.xlu_cmd_valid && xlu_engine(cmd_uop.op) == xlu_engine_e'(e);
+      engine_in[e]  = beat_valid && beat_engine == xlu_engine_e'(e);
+    end
+  end
+
+  // A squash does not flush the engines. A result of a committed micro-op
+  // can wait in an engine behind which a squashed one is being captured, so
+  // every micro-op runs to its end, and only scalar results are dropped.
+  kok_xlu_perm u_perm (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .cmd_valid(engine_cmd[XLU_PERM]),
+      .cmd_ready(engine_cmd_ready[XLU_PERM]),
+      .cmd_uop  (cmd_uop),
+      .in_valid (engine_in[XLU_PERM]),
+      .in_ready (engine_in_ready[XLU_PERM]),
+      .in_data  (beat_data),
+      .out_valid(engine_out_valid[XLU_PERM]),
+      .out_ready(engine_out_ready[XLU_PERM]),
+      .out_beat (engine_out_beat[XLU_PERM]),
+      .out_data (engine_out_data[XLU_PERM])
+  );
+
+  kok_xlu_reduce u_reduce (
+      .clk      (clk),
+      .rst      (rst),
+      .flush    (1'b0),
+      .cmd_valid(engine_cmd[XLU_REDUCE]),
+      .cmd_ready(engine_cmd_ready[XLU_REDUCE]),
+      .cmd_uop  (cmd_uop),
+      .in_valid (engine_in[XLU_REDUCE]),
+      .in_ready (engine_in_ready[XLU_REDUCE]),
+      .in_data  (beat_data),
+      .out_valid(engine_out_valid[XLU_REDUCE]),
+      .out_ready(engine_out_ready[XLU_REDUCE]),
+      .out_beat (engine_out_beat[XLU_REDUCE]),
+      .out_data (engine_out_data[XLU_REDUCE])
+  );
+
+  kok_xlu_maskops u_maskops (
+      .clk         (clk),
+      .rst         (rst),
+      .flush       (1'b0),
+      .cmd_valid   (engine_cmd[XLU_MASK]),
+      .cmd_ready   (engine_cmd_ready[XLU_MASK]),
+      .cmd_uop     (cmd_uop),
+      .cmd_rob_idx (cmd.xlu_cmd_ruop.rob_idx),
+      .in_valid    (engine_in[XLU_MASK]),
+      .in_ready    (engine_in_ready[XLU_MASK]),
+      .in_data     (beat_data),
+      .out_valid   (engine_out_valid[XLU_MASK]),
+      .out_ready   (engine_out_ready[XLU_MASK]),
+      .out_beat    (engine_out_beat[XLU_MASK]),
+      .out_data    (engine_out_data[XLU_MASK]),
+      .done_valid  (mask_done_valid),
+      .done_rob_idx(mask_done_rob_idx),
+      .done_scalar (mask_done_scalar)
+  );
+
+  // WHOLE-REGISTER COPY
+  // vmv<nr>r.v copies one register per micro-op through the network. It
+  // holds one micro-op at a time.
+  logic copy_active;
+  logic copy_count;
+  logic copy_full;
+  logic copy_out_beat;
+  logic [DLEN-1:0] copy_data[BEATS];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      copy_active <= 1'b0;
+      copy_count <= 1'b0;
+      copy_full <= 1'b0;
+      copy_out_beat <= 1'b0;
+    end else begin
+      if (engine_cmd[XLU_COPY]) begin
+        copy_active <= 1'b1;
+        copy_count <= 1'b0;
+      end
+      if (engine_in[XLU_COPY]) begin
+        copy_count <= 1'b1;
+        if (copy_count) copy_full <= 1'b1;
+      end
+      if (engine_out_valid[XLU_COPY] && engine_out_ready[XLU_COPY]) begin
+        copy_out_beat <= !copy_out_beat;
+        if (copy_out_beat) begin
+          copy_full <= 1'b0;
+          copy_active <= 1'b0;
+        end
+      end
+    end
+    if (engine_in[XLU_COPY]) copy_data[copy_count] <= beat_data;
+  end
+
+  assign engine_cmd_ready[XLU_COPY] = !rst && !copy_active;
+  assign engine_in_ready[XLU_COPY] = copy_active && !copy_full;
+  assign engine_out_valid[XLU_COPY] = copy_full;
+  assign engine_out_beat[XLU_COPY] = copy_out_beat;
+  assign engine_out_data[XLU_COPY] = copy_data[copy_out_beat];
+
+  // SCALAR MOVE
+  // vmv.x.s reads beat 0 of vs2, which holds element 0 in lane 0.
+  logic move_pending;
+  logic move_valid;
+  logic move_drop;
+  logic [ROB_IDX_W-1:0] move_rob_idx;
+  logic [XLEN-1:0] move_scalar;
   logic [XLEN-1:0] element;
+  logic move_leave;
+
+  always_comb begin
+    unique case (beat_sew)
+      SEW_8:   element = XLEN'(signed'(beat_data[7:0]));
+      SEW_16:  element = XLEN'(signed'(beat_data[15:0]));
+      SEW_32:  element = XLEN'(signed'(beat_data[31:0]));
+      default: element = beat_data[XLEN-1:0];
+    endcase
+  end
+
+  // The mask engine's scalar has no ready, so a scalar move waits for it.
+  assign move_leave = move_valid && (move_drop || !mask_done_valid);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      move_pending <= 1'b0;
+      move_valid <= 1'b0;
+    end else begin
+      if (engine_cmd[XLU_MOVE]) move_pending <= 1'b1;
+      else if (move_leave) move_pending <= 1'b0;
+      if (engine_in[XLU_MOVE]) move_valid <= 1'b1;
+      else if (move_leave) move_valid <= 1'b0;
+    end
+    if (engine_cmd[XLU_MOVE]) begin
+      move_drop <= cmd.xlu_cmd_drop || ctrl.squash;
+    end else if (ctrl.squash) begin
+      move_drop <= 1'b1;
+    end
+    if (engine_in[XLU_MOVE]) begin
+      move_scalar  <= element;
+      move_rob_idx <= beat_rob_idx;
+    end
+  end
+
+  assign engine_cmd_ready[XLU_MOVE] = !rst && !move_pending;
+  assign engine_in_ready[XLU_MOVE] = move_pending && !move_valid;
+  assign engine_out_valid[XLU_MOVE] = 1'b0;
+  assign engine_out_beat[XLU_MOVE] = 1'b0;
+  assign engine_out_data[XLU_MOVE] = '0;
+
+  // RECORDS
+  // Each engine finishes its micro-ops in order, so a two-entry queue per
+  // engine names the destination of its next result and whether a squash
+  // has dropped its scalar.
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic              drop;
+    logic [PREG_W-1:0] pdst;
+  } record_t;
+
+  localparam int unsigned RECORDS = 2;
+
+  record_t records[XLU_ENGINES][RECORDS];
+  record_t records_next[XLU_ENGINES][RECORDS];
+  logic [XLU_ENGINES-1:0] record_pop;
+
+  always_comb begin
+    for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
+      record_pop[e] = engine_out_valid[e] && engine_out_ready[e] && engine_out_beat[e];
+    end
+    record_pop[XLU_MASK] = record_pop[XLU_MASK] || mask_done_valid;
+    record_pop[XLU_MOVE] = move_leave;
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
+      record_t incoming;
+      incoming.valid = 1'b1;
+      incoming.write = cmd_uop.dst_valid;
+      incoming.drop = cmd.xlu_cmd_drop || ctrl.squash;
+      incoming.pdst = cmd.xlu_cmd_ruop.pdst;
+      records_next[e] = records[e];
+      if (record_pop[e]) begin
+        records_next[e][0] = records[e][1];
+        records_next[e][1] = '0;
+      end
+      if (ctrl.squash) begin
+        for (int unsigned k = 0; k < RECORDS; k++) records_next[e][k].drop = 1'b1;
+      end
+      if (engine_cmd[e]) begin
+        if (records_next[e][0].valid) records_next[e][1] = incoming;
+        else records_next[e][0] = incoming;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
+      for (int unsigned k = 0; k < RECORDS; k++) begin
+        if (rst) records[e][k] <= '0;
+        else records[e][k] <= records_next[e][k];
+      end
+    end
+  end
+
+  always_comb begin
+    cmd.xlu_busy = '0;
+    for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
+      for (int unsigned k = 0; k < RECORDS; k++) begin
+        cmd.xlu_busy |= preg_bit(records[e][k].valid && records[e][k].write, records[e][k].pdst);
+      end
+    end
+  end
+
+  // Engines are idle in the cycle after this one unless a command is taken
+  // now, because only a command makes an idle engine busy.
+  always_ff @(posedge clk) begin
+    if (rst) cmd.xlu_free <= '0;
+    else cmd.xlu_free <= engine_cmd_ready & ~engine_cmd;
+  end
+
+  // RESULT WRITES
+  // One result at a time asks the issue unit for write slots. The lanes
+  // write beat 0 and beat 1 on net_wr, and the engine lets each go as it is
+  // written.
+  logic write_pending;
+  logic write_request;
+  xlu_engine_e write_engine;
+  logic [PREG_W-1:0] write_preg;
+  logic write_pick_valid;
+  xlu_engine_e write_pick;
+
+  always_comb begin
+    write_pick_valid = 1'b0;
+    write_pick = XLU_PERM;
+    for (int e = XLU_ENGINES - 1; e >= 0; e--) begin
+      if (engine_out_valid[e]) begin
+        write_pick_valid = 1'b1;
+        write_pick = xlu_engine_e'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_pending <= 1'b0;
+      write_request <= 1'b0;
+    end else if (!write_pending) begin
+      write_pending <= write_pick_valid;
+      write_request <= write_pick_valid;
+    end else begin
+      if (cmd.xlu_wr_grant) write_request <= 1'b0;
+      if (cmd.net_wr_valid && cmd.net_wr_beat) write_pending <= 1'b0;
+    end
+    if (!write_pending) begin
+      write_engine <= write_pick;
+      write_preg <= records[write_pick][0].pdst;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
+      engine_out_ready[e] = cmd.net_wr_valid && write_engine == xlu_engine_e'(e);
+    end
+  end
+
+  assign cmd.xlu_wr_request = write_request;
+  assign cmd.xlu_wr_preg = write_preg;
+  assign cmd.net_wr_data = engine_out_data[write_engine];
+
+  // SCALAR RESULTS
+  logic mask_report;
   logic done_valid;
   logic [ROB_IDX_W-1:0] done_rob_idx;
   logic [XLEN-1:0] done_scalar;
 
-  always_ff @(posedge clk) begin
-    if (rst || ctrl.squash) read_valid <= 1'b0;
-    else read_valid <= cmd.net_cmd.valid && cmd.net_cmd.op == OP_MV_X_S;
-    read_sew <= cmd.net_cmd.sew;
-    read_rob_idx <= cmd.net_cmd.rob_idx;
-  end
-
-  always_comb begin
-    unique case (read_sew)
-      SEW_8:   element = XLEN'(signed'(net_slices[7:0]));
-      SEW_16:  element = XLEN'(signed'(net_slices[15:0]));
-      SEW_32:  element = XLEN'(signed'(net_slices[31:0]));
-      default: element = net_slices[XLEN-1:0];
-    endcase
-  end
+  assign mask_report = mask_done_valid && !records[XLU_MASK][0].drop;
 
   always_ff @(posedge clk) begin
-    if (rst || ctrl.squash) done_valid <= 1'b0;
-    else done_valid <= read_valid;
-    done_rob_idx <= read_rob_idx;
-    done_scalar  <= element;
+    if (rst) done_valid <= 1'b0;
+    else done_valid <= (mask_report || (move_leave && !move_drop)) && !ctrl.squash;
+    done_rob_idx <= mask_done_valid ? mask_done_rob_idx : move_rob_idx;
+    done_scalar  <= mask_done_valid ? mask_done_scalar : move_scalar;
   end
 
   assign xlu_done.valid = done_valid && !ctrl.squash;

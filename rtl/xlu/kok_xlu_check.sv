@@ -1,40 +1,71 @@
-// Result timing assertions of the cross-lane unit.
+// Dispatch, write and result assertions of the cross-lane unit.
 module kok_xlu_check
   import kok_pkg::*;
   import kok_exec_pkg::*;
 (
-    input logic clk,
-    input logic rst,
-    input logic squash,
-    input logic read_valid,
-    input op_e  read_op,
-    input logic done_valid
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   squash,
+    input logic [XLU_ENGINES-1:0] engine_cmd,
+    input logic [XLU_ENGINES-1:0] engine_cmd_ready,
+    input logic [XLU_ENGINES-1:0] engine_in,
+    input logic [XLU_ENGINES-1:0] engine_in_ready,
+    input logic [XLU_ENGINES-1:0] engine_out_valid,
+    input logic [XLU_ENGINES-1:0] engine_out_ready,
+    input logic                   write_request,
+    input logic                   write_grant,
+    input logic                   net_wr_valid,
+    input logic                   net_wr_beat,
+    input logic                   done_valid
 );
 
-  // Only the scalar move has a datapath behind the network read.
-  a_supported_op :
-  assert property (@(posedge clk) disable iff (rst) read_valid |-> read_op == OP_MV_X_S);
+  // DISPATCH
+  // The issue unit selects a micro-op only for an idle engine and sends its
+  // beats at a fixed rate, so nothing here ever waits.
+  a_one_command :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(engine_cmd));
 
-  // A scalar move reports exactly two cycles after its read unless squashed.
-  a_done_follows_read :
-  assert property (@(posedge clk) disable iff (rst) done_valid |-> $past(
-      read_valid && read_op == OP_MV_X_S, 2
-  ));
+  a_command_taken :
+  assert property (@(posedge clk) disable iff (rst) (engine_cmd & ~engine_cmd_ready) == '0);
 
-  a_read_gives_done :
+  a_beat_taken :
+  assert property (@(posedge clk) disable iff (rst) (engine_in & ~engine_in_ready) == '0);
+
+  // WRITES
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (rst) write_grant |-> write_request);
+
+  a_write_follows_grant :
   assert property (@(posedge clk) disable iff (rst)
-      read_valid && read_op == OP_MV_X_S && !squash ##1 !squash |=> done_valid || squash);
+      write_grant |-> ##2 (net_wr_valid && !net_wr_beat) ##1 (net_wr_valid && net_wr_beat));
 
+  a_write_granted :
+  assert property (@(posedge clk) disable iff (rst)
+      net_wr_valid && !net_wr_beat |-> $past(write_grant, 2));
+
+  a_write_has_result :
+  assert property (@(posedge clk) disable iff (rst)
+      net_wr_valid |-> $onehot(engine_out_valid & engine_out_ready));
+
+  // SCALARS
   a_no_done_on_squash :
   assert property (@(posedge clk) disable iff (rst) squash |-> !done_valid);
 
 endmodule
 
 bind kok_xlu kok_xlu_check u_xlu_check (
-    .clk       (clk),
-    .rst       (rst),
-    .squash    (ctrl.squash),
-    .read_valid(cmd.net_cmd.valid),
-    .read_op   (cmd.net_cmd.op),
-    .done_valid(xlu_done.valid)
+    .clk             (clk),
+    .rst             (rst),
+    .squash          (ctrl.squash),
+    .engine_cmd      (engine_cmd),
+    .engine_cmd_ready(engine_cmd_ready),
+    .engine_in       (engine_in),
+    .engine_in_ready (engine_in_ready),
+    .engine_out_valid(engine_out_valid),
+    .engine_out_ready(engine_out_ready),
+    .write_request   (cmd.xlu_wr_request),
+    .write_grant     (cmd.xlu_wr_grant),
+    .net_wr_valid    (cmd.net_wr_valid),
+    .net_wr_beat     (cmd.net_wr_beat),
+    .done_valid      (xlu_done.valid)
 );

@@ -1,1 +1,4 @@
+rtl/xlu/kok_xlu_perm.sv
+rtl/xlu/kok_xlu_reduce.sv
+rtl/xlu/kok_xlu_maskops.sv
 rtl/xlu/kok_xlu.sv
