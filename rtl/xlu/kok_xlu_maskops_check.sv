@@ -1,4 +1,4 @@
-// Stream and result assertions of the mask engine.
+// Beat count and result ownership assertions of the mask engine.
 module kok_xlu_maskops_check
   import kok_pkg::*;
 (
@@ -7,13 +7,15 @@ module kok_xlu_maskops_check
     input logic            flush,
     input logic            cmd_valid,
     input logic            cmd_ready,
+    // Only the op and the mask flag decide the beat count.
+    /* verilator lint_off UNUSEDSIGNAL */
     input uop_t            cmd_uop,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic            in_valid,
     input logic            in_ready,
     input logic            out_valid,
     input logic            out_ready,
     input logic            out_beat,
-    input logic [DLEN-1:0] out_data,
     input logic            done_valid
 );
 
@@ -55,17 +57,7 @@ module kok_xlu_maskops_check
       cmd_valid |-> cmd_uop.op inside {OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA});
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !cmd_ready && !in_ready && !out_valid && !done_valid);
-
-  a_cmd_held :
-  assert property (@(posedge clk) disable iff (rst || flush)
-      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd_uop
-  ));
-
-  // A beat offered outside the input phases would be lost.
-  a_beat_expected :
-  assert property (@(posedge clk) disable iff (rst || flush) in_valid |-> in_ready);
+  assert property (@(posedge clk) rst |-> !done_valid);
 
   a_beat_count :
   assert property (@(posedge clk) disable iff (rst || flush)
@@ -73,14 +65,6 @@ module kok_xlu_maskops_check
 
   a_no_extra_beat :
   assert property (@(posedge clk) disable iff (rst || flush) in_ready |-> taken < expected);
-
-  a_output_held :
-  assert property (@(posedge clk) disable iff (rst || flush)
-      out_valid && !out_ready |=> out_valid && $stable(
-      out_beat
-  ) && $stable(
-      out_data
-  ));
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (rst || flush)
@@ -113,6 +97,5 @@ bind kok_xlu_maskops kok_xlu_maskops_check u_maskops_check (
     .out_valid (out_valid),
     .out_ready (out_ready),
     .out_beat  (out_beat),
-    .out_data  (out_data),
     .done_valid(done_valid)
 );

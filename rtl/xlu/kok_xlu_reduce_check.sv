@@ -1,4 +1,4 @@
-// Stream assertions of the reduction engine.
+// Beat count and result ownership assertions of the reduction engine.
 module kok_xlu_reduce_check
   import kok_pkg::*;
 (
@@ -12,8 +12,7 @@ module kok_xlu_reduce_check
     input logic            in_ready,
     input logic            out_valid,
     input logic            out_ready,
-    input logic            out_beat,
-    input logic [DLEN-1:0] out_data
+    input logic            out_beat
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -51,33 +50,12 @@ module kok_xlu_reduce_check
   assert property (@(posedge clk) disable iff (rst)
       cmd_valid && cmd_uop.op inside {OP_WREDSUMU, OP_WREDSUM} |-> cmd_uop.sew != SEW_64);
 
-  a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !cmd_ready && !in_ready && !out_valid);
-
-  a_cmd_held :
-  assert property (@(posedge clk) disable iff (rst || flush)
-      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd_uop
-  ));
-
-  // A beat offered outside the input phases would be lost.
-  a_beat_expected :
-  assert property (@(posedge clk) disable iff (rst || flush) in_valid |-> in_ready);
-
   a_beat_count :
   assert property (@(posedge clk) disable iff (rst || flush)
       in_ready && in_valid ##1 !in_ready |-> taken == expected);
 
   a_no_extra_beat :
   assert property (@(posedge clk) disable iff (rst || flush) in_ready |-> taken < expected);
-
-  a_output_held :
-  assert property (@(posedge clk) disable iff (rst || flush)
-      out_valid && !out_ready |=> out_valid && $stable(
-      out_beat
-  ) && $stable(
-      out_data
-  ));
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (rst || flush)
@@ -102,6 +80,5 @@ bind kok_xlu_reduce kok_xlu_reduce_check u_reduce_check (
     .in_ready (in_ready),
     .out_valid(out_valid),
     .out_ready(out_ready),
-    .out_beat (out_beat),
-    .out_data (out_data)
+    .out_beat (out_beat)
 );

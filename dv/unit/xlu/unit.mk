@@ -1,10 +1,9 @@
 XLU_TB_DIR := build/$(BUILD)/unit-xlu
 XLU_PACKAGES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv
-# The engines are not yet instantiated by kok_xlu, so they are listed here
-# and linted on their own before the testbench is built.
+# The engines are linted on their own before the testbench is built.
 XLU_ENGINES := rtl/xlu/kok_xlu_perm.sv rtl/xlu/kok_xlu_reduce.sv rtl/xlu/kok_xlu_maskops.sv
-XLU_CHECKS := rtl/xlu/kok_xlu_perm_check.sv rtl/xlu/kok_xlu_reduce_check.sv \
-  rtl/xlu/kok_xlu_maskops_check.sv
+XLU_CHECKS := rtl/xlu/kok_xlu_stream_check.sv rtl/xlu/kok_xlu_perm_check.sv \
+  rtl/xlu/kok_xlu_reduce_check.sv rtl/xlu/kok_xlu_maskops_check.sv
 XLU_TB_SOURCES := $(XLU_PACKAGES) -f rtl/common/sources.f $(XLU_ENGINES) $(XLU_CHECKS) \
   dv/unit/xlu/kok_xlu_tb.sv
 XLU_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/common/*.sv) $(XLU_ENGINES) \
