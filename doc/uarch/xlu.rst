@@ -462,6 +462,11 @@ Limitations
 ~~~~~~~~~~~
 
 * Widening, narrowing and extension spreads are not built.
+* The sequencer still traps the instructions of these engines, because
+  their classes stay switched off until the cross-lane top-level programs
+  have passed on both builds. Only ``vmv.x.s`` runs at the top level through
+  the stream today. The stream and write path are covered by ``unit-exec``
+  for ``vmv.x.s`` only.
 * The copy engine holds one micro-op at a time, and every engine returns one
   result at a time, so whole-register moves and short micro-ops run at about
   one register per ten cycles.
