@@ -671,6 +671,24 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Divide and remainder
      - ``vdivu``, ``vdiv``, ``vremu``, ``vrem``
      - .vv, .vx
+   * - Register gather
+     - ``vrgather``, ``vrgatherei16``
+     - .vv, .vx, .vi where RVV defines them, an index at or past VLMAX gives zero
+   * - Slides
+     - ``vslideup``, ``vslidedown``, ``vslide1up``, ``vslide1down``
+     - .vx, .vi where RVV defines them
+   * - Compress
+     - ``vcompress``
+     - .vm
+   * - Reductions
+     - ``vredsum``, ``vredand``, ``vredor``, ``vredxor``, ``vredminu``, ``vredmin``, ``vredmaxu``, ``vredmax``, ``vwredsumu``, ``vwredsum``
+     - .vs, masked or unmasked, the destination may overlap the source group
+   * - Mask population and prefix
+     - ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, ``viota.m``
+     - masked or unmasked, ``vcpop.m`` and ``vfirst.m`` answer with a scalar
+   * - Whole-register moves
+     - ``vmv1r.v``, ``vmv2r.v``, ``vmv4r.v``, ``vmv8r.v``
+     - legal with vill set, evl elements
 
 Model-checked rules
 ~~~~~~~~~~~~~~~~~~~

@@ -248,11 +248,14 @@ switched on by one line once its execution is built. These are on today:
 * ``ENABLE_STRIDED`` and ``ENABLE_INDEXED``: strided and indexed (ordered and
   unordered) loads and stores with one field,
 * ``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``:
-  whole-register, mask and fault-only-first accesses.
+  whole-register, mask and fault-only-first accesses,
+* ``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
+  ``ENABLE_MASK_PREFIX`` and ``ENABLE_WHOLE_MOVE``: vrgather, vrgatherei16,
+  the slides, vcompress, every reduction, vcpop.m, vfirst.m, vmsbf.m,
+  vmsif.m, vmsof.m, viota.m and the whole-register moves.
 
-The others are off: ``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND``,
-``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
-``ENABLE_MASK_PREFIX``, ``ENABLE_WHOLE_MOVE`` and ``ENABLE_SEGMENT``.
+The others are off: ``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND`` and
+``ENABLE_SEGMENT``.
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set

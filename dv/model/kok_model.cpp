@@ -267,19 +267,19 @@ const Entry kTable[] = {
     {OPMVV, 0x10, Kind::kMoveToScalar, Alu::kNone, true},
 
     // permutations
-    {OPIVV, 0x0c, Kind::kGather, Alu::kNone, false},
-    {OPIVX, 0x0c, Kind::kGather, Alu::kNone, false},
-    {OPIVI, 0x0c, Kind::kGather, Alu::kNone, false},
-    {OPIVV, 0x0e, Kind::kGatherEi16, Alu::kNone, false},
-    {OPIVX, 0x0e, Kind::kSlideUp, Alu::kNone, false},
-    {OPIVI, 0x0e, Kind::kSlideUp, Alu::kNone, false},
-    {OPIVX, 0x0f, Kind::kSlideDown, Alu::kNone, false},
-    {OPIVI, 0x0f, Kind::kSlideDown, Alu::kNone, false},
-    {OPMVX, 0x0e, Kind::kSlide1Up, Alu::kNone, false},
-    {OPMVX, 0x0f, Kind::kSlide1Down, Alu::kNone, false},
-    {OPMVV, 0x17, Kind::kCompress, Alu::kNone, false},
+    {OPIVV, 0x0c, Kind::kGather, Alu::kNone, true},
+    {OPIVX, 0x0c, Kind::kGather, Alu::kNone, true},
+    {OPIVI, 0x0c, Kind::kGather, Alu::kNone, true},
+    {OPIVV, 0x0e, Kind::kGatherEi16, Alu::kNone, true},
+    {OPIVX, 0x0e, Kind::kSlideUp, Alu::kNone, true},
+    {OPIVI, 0x0e, Kind::kSlideUp, Alu::kNone, true},
+    {OPIVX, 0x0f, Kind::kSlideDown, Alu::kNone, true},
+    {OPIVI, 0x0f, Kind::kSlideDown, Alu::kNone, true},
+    {OPMVX, 0x0e, Kind::kSlide1Up, Alu::kNone, true},
+    {OPMVX, 0x0f, Kind::kSlide1Down, Alu::kNone, true},
+    {OPMVV, 0x17, Kind::kCompress, Alu::kNone, true},
     {OPMVX, 0x10, Kind::kMoveFromScalar, Alu::kNone, true},
-    {OPIVI, 0x27, Kind::kWholeMove, Alu::kNone, false},
+    {OPIVI, 0x27, Kind::kWholeMove, Alu::kNone, true},
 
     // carry
     {OPIVV, 0x10, Kind::kCarry, Alu::kAdc, true},
@@ -358,20 +358,20 @@ const Entry kTable[] = {
     {OPIVI, 0x2f, Kind::kNarrow, Alu::kNclip, false},
 
     // reductions
-    {OPIVV, 0x30, Kind::kWidenReduce, Alu::kWaddu, false},
-    {OPIVV, 0x31, Kind::kWidenReduce, Alu::kWadd, false},
-    {OPMVV, 0x00, Kind::kReduce, Alu::kRedsum, false},
-    {OPMVV, 0x01, Kind::kReduce, Alu::kRedand, false},
-    {OPMVV, 0x02, Kind::kReduce, Alu::kRedor, false},
-    {OPMVV, 0x03, Kind::kReduce, Alu::kRedxor, false},
-    {OPMVV, 0x04, Kind::kReduce, Alu::kRedminu, false},
-    {OPMVV, 0x05, Kind::kReduce, Alu::kRedmin, false},
-    {OPMVV, 0x06, Kind::kReduce, Alu::kRedmaxu, false},
-    {OPMVV, 0x07, Kind::kReduce, Alu::kRedmax, false},
+    {OPIVV, 0x30, Kind::kWidenReduce, Alu::kWaddu, true},
+    {OPIVV, 0x31, Kind::kWidenReduce, Alu::kWadd, true},
+    {OPMVV, 0x00, Kind::kReduce, Alu::kRedsum, true},
+    {OPMVV, 0x01, Kind::kReduce, Alu::kRedand, true},
+    {OPMVV, 0x02, Kind::kReduce, Alu::kRedor, true},
+    {OPMVV, 0x03, Kind::kReduce, Alu::kRedxor, true},
+    {OPMVV, 0x04, Kind::kReduce, Alu::kRedminu, true},
+    {OPMVV, 0x05, Kind::kReduce, Alu::kRedmin, true},
+    {OPMVV, 0x06, Kind::kReduce, Alu::kRedmaxu, true},
+    {OPMVV, 0x07, Kind::kReduce, Alu::kRedmax, true},
 
     // mask unit
     {OPMVV, 0x12, Kind::kExtend, Alu::kNone, false},
-    {OPMVV, 0x14, Kind::kMaskSet, Alu::kNone, false},
+    {OPMVV, 0x14, Kind::kMaskSet, Alu::kNone, true},
     {OPMVV, 0x18, Kind::kMaskLogic, Alu::kMandn, true},
     {OPMVV, 0x19, Kind::kMaskLogic, Alu::kMand, true},
     {OPMVV, 0x1a, Kind::kMaskLogic, Alu::kMor, true},
@@ -720,10 +720,8 @@ Response Model::exec_vector(const Dispatch& d) {
   if (op.kind == Kind::kMoveToScalar) {
     if (vs1 == 0x10) {
       op.kind = Kind::kPopCount;
-      op.implemented = false;
     } else if (vs1 == 0x11) {
       op.kind = Kind::kFirst;
-      op.implemented = false;
     } else if (vs1 != 0) {
       return illegal(d);
     }

@@ -372,8 +372,6 @@ void test_illegal(unsigned vlen) {
 
   // legal RVV, not implemented by the unit
   const uint32_t unimplemented[] = {
-      opv(0x00, true, 2, 4, OPMVV, 6),         // vredsum.vs
-      opv(0x0e, true, 2, 1, OPIVI, 6),         // vslideup.vi
       vle(32, 6, true) | (1u << 29),           // vlseg2e32.v
   };
   for (uint32_t insn : unimplemented) {

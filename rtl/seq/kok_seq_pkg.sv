@@ -103,11 +103,11 @@ package kok_seq_pkg;
   localparam logic ENABLE_MASK_LOGIC = 1'b1;  // vmand and the other mask logical ops
   localparam logic ENABLE_SCALAR_WRITE = 1'b1;  // vmv.s.x
   localparam logic ENABLE_INDEX_ID = 1'b1;  // vid
-  localparam logic ENABLE_PERMUTE = 1'b0;  // vrgather, vrgatherei16, slides, vcompress
-  localparam logic ENABLE_REDUCTION = 1'b0;  // vred*, vwred*
-  localparam logic ENABLE_MASK_SCALAR = 1'b0;  // vcpop.m, vfirst.m
-  localparam logic ENABLE_MASK_PREFIX = 1'b0;  // vmsbf, vmsif, vmsof, viota
-  localparam logic ENABLE_WHOLE_MOVE = 1'b0;  // vmv<nr>r.v
+  localparam logic ENABLE_PERMUTE = 1'b1;  // vrgather, vrgatherei16, slides, vcompress
+  localparam logic ENABLE_REDUCTION = 1'b1;  // vred*, vwred*
+  localparam logic ENABLE_MASK_SCALAR = 1'b1;  // vcpop.m, vfirst.m
+  localparam logic ENABLE_MASK_PREFIX = 1'b1;  // vmsbf, vmsif, vmsof, viota
+  localparam logic ENABLE_WHOLE_MOVE = 1'b1;  // vmv<nr>r.v
   localparam logic ENABLE_STRIDED = 1'b1;  // vlse, vsse
   localparam logic ENABLE_INDEXED = 1'b1;  // vluxei, vloxei, vsuxei, vsoxei
   localparam logic ENABLE_SEGMENT = 1'b0;  // more than one field

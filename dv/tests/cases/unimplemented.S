@@ -22,9 +22,7 @@ TEST_BEGIN
   vse32.v v10, (s2)
   addi s2, s2, 256
   vid.v v8
-  vredsum.vs v6, v2, v4
   vmseq.vv v8, v2, v4
-  vslideup.vi v8, v2, 1
   vsub.vv v10, v10, v2
   vse32.v v10, (s2)
   addi s2, s2, 256
@@ -33,7 +31,6 @@ TEST_BEGIN
   vdivu.vv v6, v2, v4
   vsaddu.vv v6, v2, v4
   vwadd.vv v8, v2, v4
-  vcompress.vm v8, v2, v4
 
   // rewrite the destinations and carry on
   vsetvli t1, s11, e32, m8, tu, mu

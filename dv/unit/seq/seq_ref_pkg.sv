@@ -152,7 +152,9 @@ package seq_ref_pkg;
           if (form == 0 && vs1 inside {6, 7}) e = '{"vext2", K_EXT2, 0, 0};
         end
         'h14: begin
-          if (form == 0 && vs1 inside {1, 2, 3}) e = '{"vmsbf", K_MSBF, 0, 0};
+          if (form == 0 && vs1 == 1) e = '{"vmsbf", K_MSBF, 0, 0};
+          if (form == 0 && vs1 == 2) e = '{"vmsof", K_MSBF, 0, 0};
+          if (form == 0 && vs1 == 3) e = '{"vmsif", K_MSBF, 0, 0};
           if (form == 0 && vs1 == 'h10) e = '{"viota", K_IOTA, 0, 0};
           if (form == 0 && vs1 == 'h11) e = '{"vid", K_VID, 0, 0};
         end
@@ -470,11 +472,50 @@ package seq_ref_pkg;
       "vmxnor": return OP_MXNOR;
       "vmv.s.x": return OP_MV_S_X;
       "vid": return OP_ID;
+      "vrgather": return OP_RGATHER;
+      "vrgatherei16": return OP_RGATHEREI16;
+      "vslideup": return OP_SLIDEUP;
+      "vslidedown": return OP_SLIDEDOWN;
+      "vslide1up": return OP_SLIDE1UP;
+      "vslide1down": return OP_SLIDE1DOWN;
+      "vcompress": return OP_COMPRESS;
+      "vredsum": return OP_REDSUM;
+      "vredand": return OP_REDAND;
+      "vredor": return OP_REDOR;
+      "vredxor": return OP_REDXOR;
+      "vredminu": return OP_REDMINU;
+      "vredmin": return OP_REDMIN;
+      "vredmaxu": return OP_REDMAXU;
+      "vredmax": return OP_REDMAX;
+      "vwredsumu": return OP_WREDSUMU;
+      "vwredsum": return OP_WREDSUM;
+      "vcpop": return OP_CPOP;
+      "vfirst": return OP_FIRST;
+      "vmsbf": return OP_MSBF;
+      "vmsof": return OP_MSOF;
+      "vmsif": return OP_MSIF;
+      "viota": return OP_IOTA;
+      "vmvnr": return OP_MVNR;
       default: return OP_ILLEGAL;
     endcase
   endfunction
 
   // ARITHMETIC MICRO-OP PROPERTIES
+  function automatic bit permutation(op_e op);
+    return op inside {OP_RGATHER, OP_RGATHEREI16, OP_SLIDEUP, OP_SLIDEDOWN, OP_SLIDE1UP,
+        OP_SLIDE1DOWN, OP_COMPRESS};
+  endfunction
+
+  function automatic bit reduction(op_e op);
+    return op inside {OP_REDSUM, OP_REDAND, OP_REDOR, OP_REDXOR, OP_REDMINU, OP_REDMIN, OP_REDMAXU,
+        OP_REDMAX, OP_WREDSUMU, OP_WREDSUM};
+  endfunction
+
+  // mask population and prefix ops, one micro-op unless viota
+  function automatic bit mask_unit(op_e op);
+    return op inside {OP_CPOP, OP_FIRST, OP_MSBF, OP_MSOF, OP_MSIF, OP_IOTA};
+  endfunction
+
   function automatic unit_e arith_unit(op_e op);
     case (op)
       OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
@@ -485,8 +526,8 @@ package seq_ref_pkg;
       OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL:
       return UNIT_MUL;
       OP_DIVU, OP_DIV, OP_REMU, OP_REM: return UNIT_DIV;
-      OP_MV_X_S: return UNIT_XLU;
-      default: return UNIT_ALU;
+      OP_MV_X_S, OP_MVNR: return UNIT_XLU;
+      default: return (permutation(op) || reduction(op) || mask_unit(op)) ? UNIT_XLU : UNIT_ALU;
     endcase
   endfunction
 
@@ -509,11 +550,12 @@ package seq_ref_pkg;
   endfunction
 
   function automatic bit unsigned_immediate(op_e op);
-    return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA};
+    return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA, OP_RGATHER, OP_SLIDEUP, OP_SLIDEDOWN};
   endfunction
 
   function automatic int arith_uop_count(op_e op, logic [7:0] vtype);
     if (op inside {OP_MV_X_S, OP_MV_S_X} || mask_logic(op)) return 1;
+    if (mask_unit(op) && op != OP_IOTA) return 1;
     return regs_of(lmul8_of(vtype));
   endfunction
 
@@ -541,6 +583,65 @@ package seq_ref_pkg;
       return;
     end
 
+    // Whole-register moves ignore vtype, run at bytes when it is not usable,
+    // and cover every element of their registers.
+    if (op == OP_MVNR) begin
+      bit usable = vtype_usable(in.vtype, in.vill);
+      int eew_code = usable ? int'(in.vtype[4:3]) : 0;
+      int per_whole = (VLEN / 8) >> eew_code;
+      u.sew = sew_e'(eew_code);
+      u.lmul = lmul_e'($clog2(s1 + 1));
+      u.dst_eew = u.sew;
+      u.src_eew = u.sew;
+      u.vta = usable && in.vtype[6];
+      u.vma = usable && in.vtype[7];
+      u.vl = VL_W'(per_whole * (s1 + 1));
+      u.elem_base = VL_W'(k * per_whole);
+      u.dst_valid = 1;
+      u.dst = AREG_W'(d + k);
+      u.src2_valid = 1;
+      u.src2 = AREG_W'(s2 + k);
+      return;
+    end
+
+    // reductions: a chain over the vs2 registers, vs1 and vd fixed
+    if (reduction(op)) begin
+      if (op inside {OP_WREDSUMU, OP_WREDSUM}) u.dst_eew = sew_e'(in.vtype[4:3] + 1);
+      u.elem_base = VL_W'(k * per_reg);
+      u.dst_valid = 1;
+      u.dst = AREG_W'(d);
+      u.dst_chain = k != count - 1;
+      u.src1_valid = 1;
+      u.src1 = AREG_W'(s1);
+      u.src2_valid = 1;
+      u.src2 = AREG_W'(s2 + k);
+      u.old_valid = 1;
+      return;
+    end
+
+    // mask population and prefix ops read the vs2 mask register
+    if (mask_unit(op)) begin
+      u.src2_valid = 1;
+      u.src2 = AREG_W'(s2);
+      if (op inside {OP_CPOP, OP_FIRST}) begin
+        u.resp_kind = RESP_SCALAR;
+        u.exec_commit = 1;
+        return;
+      end
+      u.elem_base = VL_W'(k * per_reg);
+      u.dst_valid = 1;
+      u.dst = AREG_W'(d + k);
+      u.old_valid = op != OP_IOTA || !vm || lmul8_of(in.vtype) < 8 || in.vl < (k + 1) * per_reg;
+      return;
+    end
+
+    // permutations read the whole vs2 group in every micro-op
+    if (permutation(op)) begin
+      u.group_valid = 1;
+      u.group_base = AREG_W'(s2);
+      u.group_count = (UOP_IDX_W + 1)'(regs_of(lmul8_of(in.vtype)));
+    end
+
     // registers
     u.elem_base = VL_W'(k * per_reg);
     u.dst_valid = 1;
@@ -549,6 +650,17 @@ package seq_ref_pkg;
     if (vector_vs1) begin
       u.src1_valid = 1;
       u.src1 = AREG_W'(s1 + k);
+    end
+    if (op == OP_COMPRESS) u.src1 = AREG_W'(s1);
+    if (op == OP_RGATHEREI16) begin
+      int dst_log = $clog2(regs_of(lmul8_of(in.vtype)));
+      int index_log = $clog2(regs_of(16 * lmul8_of(in.vtype) / sew_bits(in.vtype)));
+      int index_reg = (index_log >= dst_log) ? k << (index_log - dst_log) : k >> (dst_log - index_log);
+      u.src1 = AREG_W'(s1 + index_reg);
+      if (index_log > dst_log) begin
+        u.src3_valid = 1;
+        u.src3 = AREG_W'(s1 + 1 + index_reg);
+      end
     end
     if (!(op inside {OP_MV, OP_MV_S_X, OP_ID})) begin
       u.src2_valid = 1;
@@ -783,7 +895,7 @@ package seq_ref_pkg;
       return;
     end
 
-    count   = arith_uop_count(op, in.vtype);
+    count   = (op == OP_MVNR) ? s1 + 1 : arith_uop_count(op, in.vtype);
     per_reg = VLEN / sew_bits(in.vtype);
     for (int k = 0; k < count; k++) begin
       u = '0;
