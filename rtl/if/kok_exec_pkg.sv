@@ -34,6 +34,7 @@ package kok_exec_pkg;
   localparam int unsigned OFF_PACK_WRITE = 6;
   localparam int unsigned OFF_MAC_WRITE = 6;
   localparam int unsigned OFF_NET_READ = 2;
+  localparam int unsigned OFF_SPREAD_READ = 2;  // both beats of a narrow source
   localparam int unsigned MASK_DELAY = 1;
   // The divider posts each result write beyond the reach of every pick.
   localparam int unsigned OFF_POST = SLOT_OFFSETS - 1;
@@ -101,6 +102,18 @@ package kok_exec_pkg;
     logic [ROB_IDX_W-1:0] rob_idx;
   } net_cmd_t;
 
+  // Narrow source read for the spread stage, one cycle ahead of the first
+  // read of the wide operands.
+  typedef struct packed {
+    logic              valid;
+    logic              pipe;
+    logic              b_valid;
+    logic [PREG_W-1:0] preg_b;
+    logic [1:0]        factor_log;  // element slots per source element, log2
+    logic [2:0]        part;        // part of the source register
+    sew_e              sew;         // width of the element slots
+  } spread_cmd_t;
+
   // BANK MAPPING
   function automatic logic [BANK_W-1:0] bank_of(logic [PREG_W-1:0] preg, logic beat);
     return {preg[0], beat};
@@ -163,20 +176,44 @@ package kok_exec_pkg;
         OP_MADC, OP_MSBC};
   endfunction
 
+  // Extensions take vs2 through the spread stage of the operand network.
+  function automatic logic [1:0] spread_log(op_e op);
+    unique case (op)
+      OP_ZEXT2, OP_SEXT2: return 2'd1;
+      OP_ZEXT4, OP_SEXT4: return 2'd2;
+      OP_ZEXT8, OP_SEXT8: return 2'd3;
+      default:            return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic spread_op(op_e op);
+    return spread_log(op) != 2'd0;
+  endfunction
+
+  // A masked or spread micro-op starts its pipe one cycle late.
+  function automatic logic late_start(uop_t uop);
+    return uop.mask_valid || spread_op(uop.op);
+  endfunction
+
   // Bank accesses of an integer pipe micro-op, relative to its select cycle.
   function automatic bank_slots_t arith_slots(ruop_t ruop);
     bank_slots_t result = '0;
-    int unsigned shift = ruop.uop.mask_valid ? MASK_DELAY : 0;
+    int unsigned shift = late_start(ruop.uop) ? MASK_DELAY : 0;
     logic pack = mask_result_op(ruop.uop.op);
+    logic spread = spread_op(ruop.uop.op);
     if (ruop.uop.mask_valid) begin
       result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b0);
       result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b1);
+    end
+    if (spread) begin
+      result = add_read(result, OFF_SPREAD_READ, ruop.psrc2, 1'b0);
+      result = add_read(result, OFF_SPREAD_READ, ruop.psrc2, 1'b1);
     end
     for (int unsigned b = 0; b < BEATS; b++) begin
       if (ruop.uop.src1_valid && !ruop.uop.use_scalar) begin
         result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc1, b[0]);
       end
-      if (ruop.uop.src2_valid) begin
+      if (ruop.uop.src2_valid && !spread) begin
         result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc2, b[0]);
       end
       if (ruop.uop.old_valid) begin

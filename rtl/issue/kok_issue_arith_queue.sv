@@ -28,7 +28,7 @@ module kok_issue_arith_queue
 
     output logic        sel_valid,
     output ruop_t       sel_ruop,
-    output logic        sel_masked,
+    output logic        sel_masked,  // starts late, masked or spread
     output logic        sel_pipe,
     output bank_slots_t sel_slots,
 
@@ -95,16 +95,17 @@ module kok_issue_arith_queue
   assign push_commit = committed_now(push_ruop.rob_idx, commit_valid, commit_rob_idx);
 
   // CANDIDATES
-  // A masked micro-op reads v0 first, so its first source read falls in the
-  // slot after next and it goes to the other pipe.
+  // A masked micro-op reads v0 first, and a spread micro-op its narrow
+  // source, so its first source read falls in the slot after next and it
+  // goes to the other pipe.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      target_pipe[i] = entries[i].uop.mask_valid ? !r0_pipe : r0_pipe;
+      target_pipe[i] = late_start(entries[i].uop) ? !r0_pipe : r0_pipe;
       sources_met[i] = valid[i] && sources_ready(entries[i], preg_ready);
-      candidate[i] = select_enable && sources_met[i] &&
-          pipe_allowed(entries[i].uop.unit, target_pipe[i]) && (
-          entries[i].uop.mask_valid || !r0_claimed) && !(entries[i].uop.mask_valid && mask_taken) &&
-          slots_fit(slots_used, entry_slots[i]) && (!hold_younger || oldest[i]);
+      candidate[i] = select_enable && sources_met[i] && pipe_allowed(
+          entries[i].uop.unit, target_pipe[i]) && (late_start(entries[i].uop) || !r0_claimed) &&
+          !(entries[i].uop.mask_valid && mask_taken) && slots_fit(slots_used, entry_slots[i]) &&
+          (!hold_younger || oldest[i]);
     end
   end
 
@@ -144,7 +145,7 @@ module kok_issue_arith_queue
 
   assign sel_valid  = |pick;
   assign sel_ruop   = entries[pick_slot];
-  assign sel_masked = entries[pick_slot].uop.mask_valid;
+  assign sel_masked = late_start(entries[pick_slot].uop);
   assign sel_pipe   = target_pipe[pick_slot];
   assign sel_slots  = entry_slots[pick_slot];
 

@@ -57,7 +57,7 @@ module kok_lane_check
           OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV,
           OP_ADC, OP_SBC, OP_ID, OP_MV_S_X, OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR,
           OP_MORN, OP_MXNOR, OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU,
-          OP_MSGT, OP_MADC, OP_MSBC});
+          OP_MSGT, OP_MADC, OP_MSBC, OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8});
 
   a_fxp_op :
   assert property (@(posedge clk) disable iff (rst)
