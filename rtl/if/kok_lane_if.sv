@@ -16,6 +16,7 @@ interface kok_lane_if;
   logic div_write_beat;
   mask_cmd_t mask_cmd;  // v0 read this cycle
   net_cmd_t net_cmd;  // cross-lane source read this cycle
+  spread_cmd_t spread_cmd;  // narrow source read this cycle
 
   // load-store unit port, registered in the issue unit
   logic vrf_rd_valid;
@@ -37,6 +38,7 @@ interface kok_lane_if;
       output div_write_beat,
       output mask_cmd,
       output net_cmd,
+      output spread_cmd,
       output vrf_rd_valid,
       output vrf_rd_preg,
       output vrf_rd_beat,
@@ -56,6 +58,7 @@ interface kok_lane_if;
       input div_write_beat,
       input mask_cmd,
       input net_cmd,
+      input spread_cmd,
       input vrf_rd_valid,
       input vrf_rd_preg,
       input vrf_rd_beat,
@@ -65,6 +68,6 @@ interface kok_lane_if;
       input vrf_wr_data,
       input vrf_wr_strb
   );
-  modport xlu(input pipe_cmd, input mask_cmd, input net_cmd);
+  modport xlu(input pipe_cmd, input mask_cmd, input net_cmd, input spread_cmd);
 
 endinterface

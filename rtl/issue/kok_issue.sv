@@ -343,6 +343,7 @@ module kok_issue
   pipe_cmd_t pipe_cmd[INT_PIPES];
   mask_cmd_t mask_cmd;
   net_cmd_t net_cmd;
+  spread_cmd_t spread_cmd;
 
   assign start_ruop = mask_hold_valid ? mask_hold : dist_ruop;
 
@@ -366,7 +367,7 @@ module kok_issue
     cmd.use_scalar = ruop.uop.use_scalar;
     cmd.scalar = ruop.uop.scalar;
     cmd.src1_valid = ruop.uop.src1_valid && !ruop.uop.use_scalar;
-    cmd.src2_valid = ruop.uop.src2_valid;
+    cmd.src2_valid = ruop.uop.src2_valid && !spread_op(ruop.uop.op);
     cmd.old_valid = ruop.uop.old_valid;
     cmd.mask_valid = ruop.uop.mask_valid;
     cmd.psrc1 = ruop.psrc1;
@@ -384,13 +385,15 @@ module kok_issue
       mask_hold_report <= 1'b0;
       for (int unsigned p = 0; p < INT_PIPES; p++) pipe_cmd[p].valid <= 1'b0;
       mask_cmd.valid <= 1'b0;
-      net_cmd.valid  <= 1'b0;
+      net_cmd.valid <= 1'b0;
+      spread_cmd.valid <= 1'b0;
     end else begin
       r0_pipe <= !r0_pipe;
       r0_claimed <= arith_sel && arith_sel_masked;
       mask_hold_valid <= dist_valid && dist_masked;
       mask_hold_report <= dist_ruop.uop.exec_commit && !ctrl.squash;
-      mask_cmd.valid <= (dist_valid && dist_masked) || mul_mask_valid;
+      mask_cmd.valid <= (dist_valid && dist_masked && dist_ruop.uop.mask_valid) || mul_mask_valid;
+      spread_cmd.valid <= dist_valid && spread_op(dist_ruop.uop.op);
       // A squash catches a reporting micro-op here or in the cross-lane unit.
       net_cmd.valid <= net_dist_valid && !(ctrl.squash && net_dist.uop.exec_commit);
       for (int unsigned p = 0; p < INT_PIPES; p++) begin
@@ -411,11 +414,18 @@ module kok_issue
     net_cmd.preg <= net_dist.psrc2;
     net_cmd.beat <= 1'b0;
     net_cmd.rob_idx <= net_dist.rob_idx;
+    spread_cmd.pipe <= dist_pipe;
+    spread_cmd.b_valid <= 1'b1;
+    spread_cmd.preg_b <= dist_ruop.psrc2;
+    spread_cmd.factor_log <= spread_log(dist_ruop.uop.op);
+    spread_cmd.part <= 3'(dist_ruop.uop.index);
+    spread_cmd.sew <= dist_ruop.uop.sew;
   end
 
   assign lanes.pipe_cmd = pipe_cmd;
   assign lanes.mask_cmd = mask_cmd;
-  assign lanes.net_cmd  = net_cmd;
+  assign lanes.net_cmd = net_cmd;
+  assign lanes.spread_cmd = spread_cmd;
 
   // FLIGHT RECORD
   always_ff @(posedge clk) begin

@@ -18,7 +18,12 @@ module kok_lane
     output logic [LANE_BEAT_BITS-1:0] vrf_rd_data,     // load-store unit read
     output logic [    SLICE_BITS-1:0] mask_slice,      // this lane's part of v0
     output logic [LANE_BEAT_BITS-1:0] net_slice,       // operand network read
-    output logic [     SAT_PIPES-1:0] saturated        // per pipe, see kok_lane_pipe
+    output logic [     SAT_PIPES-1:0] saturated,       // per pipe, see kok_lane_pipe
+
+    // spread stage
+    output logic [SLICE_BITS-1:0] spread_slice,  // narrow source read
+    input logic [INT_PIPES-1:0] spread_valid,  // operand b in X, per pipe
+    input logic [LANE_BEAT_BITS-1:0] spread_b[INT_PIPES]
 );
 
   // Read requesters in port order. The issue unit never lets more than two
@@ -28,6 +33,8 @@ module kok_lane
     READ_MASK_LOW,
     READ_MASK_HIGH,
     READ_NET,
+    READ_SPREAD_LOW,
+    READ_SPREAD_HIGH,
     READ_ALU_SRC1,
     READ_ALU_SRC2,
     READ_FXP_SRC1,
@@ -231,6 +238,13 @@ module kok_lane
     rd_preg[READ_NET] = cmd.net_cmd.preg;
     rd_beat[READ_NET] = cmd.net_cmd.beat;
 
+    rd_valid[READ_SPREAD_LOW] = cmd.spread_cmd.valid && cmd.spread_cmd.b_valid;
+    rd_preg[READ_SPREAD_LOW] = cmd.spread_cmd.preg_b;
+    rd_beat[READ_SPREAD_LOW] = 1'b0;
+    rd_valid[READ_SPREAD_HIGH] = cmd.spread_cmd.valid && cmd.spread_cmd.b_valid;
+    rd_preg[READ_SPREAD_HIGH] = cmd.spread_cmd.preg_b;
+    rd_beat[READ_SPREAD_HIGH] = 1'b1;
+
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       for (int unsigned s = 0; s < 2; s++) begin
         rd_valid[READ_ALU_SRC1+2*p+s] = src_rd_valid[p][s];
@@ -298,10 +312,11 @@ module kok_lane
   end
 
   // READ DATA
+  // A spread operand replaces vs2, which the pipe does not read.
   always_comb begin
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       src_data[p][0] = rd_data[READ_ALU_SRC1+2*p];
-      src_data[p][1] = rd_data[READ_ALU_SRC1+2*p+1];
+      src_data[p][1] = spread_valid[p] ? spread_b[p] : rd_data[READ_ALU_SRC1+2*p+1];
       old_data[p] = rd_data[READ_ALU_OLD+p];
     end
     mac_src_data[0] = rd_data[READ_MAC_SRC1];
@@ -313,8 +328,9 @@ module kok_lane
     pack_old_data = rd_data[READ_PACK_OLD];
   end
 
-  assign mask_slice  = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
-  assign net_slice   = rd_data[READ_NET];
+  assign mask_slice = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
+  assign net_slice = rd_data[READ_NET];
+  assign spread_slice = {rd_data[READ_SPREAD_HIGH], rd_data[READ_SPREAD_LOW]};
 
   // The port read reaches the load-store unit straight from the bank output
   // through the bank and port select, which are registered.
