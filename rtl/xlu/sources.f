@@ -1,1 +1,2 @@
 rtl/xlu/kok_xlu.sv
+rtl/xlu/kok_xlu_spread.sv
