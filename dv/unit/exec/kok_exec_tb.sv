@@ -62,6 +62,9 @@ module kok_exec_tb;
   logic [LANES*LANE_BYTES-1:0] pack_takes;
   logic [FRAG_W-1:0] fragment_value;
   logic [FRAG_W-1:0] fragment_take;
+  logic [LANES*SLICE-1:0] spread_slices;
+  logic [INT_PIPES-1:0] spread_valid;
+  logic [INT_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -78,6 +81,12 @@ module kok_exec_tb;
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
+    logic [LANE_BEAT_BITS-1:0] lane_spread_b[INT_PIPES];
+
+    for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
+      assign lane_spread_b[p] = spread_b[p][l];
+    end
+
     kok_lane #(
         .LANE(l)
     ) u_lane (
@@ -92,6 +101,9 @@ module kok_exec_tb;
         .vrf_rd_data   (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .mask_slice    (mask_slices[l*SLICE+:SLICE]),
         .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
+        .spread_slice  (spread_slices[l*SLICE+:SLICE]),
+        .spread_valid  (spread_valid),
+        .spread_b      (lane_spread_b),
         .saturated     (lane_saturated[l*SAT_PIPES+:SAT_PIPES])
     );
   end
@@ -109,6 +121,15 @@ module kok_exec_tb;
       .pack_takes    (pack_takes),
       .fragment_value(fragment_value),
       .fragment_take (fragment_take)
+  );
+
+  kok_xlu_spread u_spread (
+      .clk          (clk),
+      .rst          (rst),
+      .lanes        (lane_cmd),
+      .slices       (spread_slices),
+      .operand_valid(spread_valid),
+      .operand_b    (spread_b)
   );
 
   // MODEL STATE
