@@ -43,7 +43,7 @@ FIXED = ["vsaddu", "vsadd", "vssubu", "vssub", "vssrl", "vssra", "vaaddu", "vaad
          "vasub", "vsmul"]
 MULTIPLY = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vmacc", "vnmsac", "vmadd", "vnmsub"]
 DIVIDE = ["vdivu", "vdiv", "vremu", "vrem"]
-CLASSES = ["alu", "fixed", "mul", "div", "widen", "mask", "xlu"]
+CLASSES = ["alu", "fixed", "mul", "div", "widen", "extend", "mask", "xlu"]
 SCRATCH_BYTES = 0x8000
 
 
@@ -170,10 +170,15 @@ class Generator:
                       "wi": str(rng.randrange(32))}[form]
             self.emit(f"{name}.{form} v{vd}, v{self.group(min(lmul + 1, 3))}, {second}{suffix}")
         else:
-            factor = rng.choice([2, 4, 8])
-            vd = self.group(lmul)
-            vs2 = self.group(lmul - factor.bit_length() + 1, allow_v0=True)
-            self.emit(f"{rng.choice(['vzext', 'vsext'])}.vf{factor} v{vd}, v{vs2}{self.mask_suffix(vd)}")
+            self.extend_step()
+
+    def extend_step(self):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        factor = rng.choice([2, 4, 8])
+        vd = self.group(lmul)
+        vs2 = self.group(lmul - factor.bit_length() + 1, allow_v0=True)
+        self.emit(f"{rng.choice(['vzext', 'vsext'])}.vf{factor} v{vd}, v{vs2}{self.mask_suffix(vd)}")
 
     def fixed_step(self):
         rng = self.rng
@@ -225,6 +230,8 @@ class Generator:
             self.binary_from(DIVIDE)
         elif name == "widen":
             self.widen_step()
+        elif name == "extend":
+            self.extend_step()
         elif name == "xlu":
             # reductions, mask prefix ops, slides and compress, gathers, moves
             self.full_step_kind(self.rng.choice([6, 8, 9, 10, 11]))
