@@ -355,6 +355,8 @@ Programs
      - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, the four multiply-adds and the four divides and remainders at several SEW and LMUL, division by zero and the signed overflow case, the high-half multiplies at SEW 64 (illegal) and a masked multiply-add into v0
    * - ``widen_narrow``
      - Every widening add, subtract, multiply and multiply-add in its ``.vv``, ``.vx``, ``.wv`` and ``.wx`` forms, ``vnsrl`` and ``vnsra``, ``vzext`` and ``vsext`` by 2, 4 and 8, the overlaps that RVV allows and those it forbids, and the illegal widths
+   * - ``extend``
+     - ``vzext`` and ``vsext`` by 2, 4 and 8 at every SEW and LMUL where the source EEW and EMUL exist, masked and unmasked with a tail, at short and empty ``vl``, chained back to back, the overlaps that RVV allows and those it forbids, and the illegal widths and groups
    * - ``compare_mask``
      - Every compare form, ``vadc``, ``vsbc``, ``vmadc`` and ``vmsbc`` with and without carry, ``vid``, ``vmv.s.x`` and the eight mask logical operations at several ``vl``, a masked compare into v0, and the forbidden mask destinations
    * - ``cross_lane``

@@ -163,6 +163,93 @@ narrow sources and packs narrow results, and the units expect the following.
 A scalar replicated at the source SEW fills the low half of every 2*SEW slot,
 so the ``.vx`` forms need no extra step.
 
+Spread stage
+^^^^^^^^^^^^
+
+In the byte-natural layout the narrow elements of one destination register
+come from a part of one source register that other lanes hold. With F
+element slots per source element (F = 2 for widening, 2, 4 or 8 for
+extension), destination register j of a group takes part j mod F of source
+register j/F, and lane l needs the 16/F bytes of that register from byte
+(j mod F)·VLENB/F + 16l/F on. These bytes always lie in one beat of one
+lane, so for a given lane they are one of 14 fixed chunks, selected by F
+and the part.
+
+The spread stage (``kok_xlu_spread``) sits between the bank reads and the
+integer pipes. A spread micro-op is handled like a masked one. It leaves
+the distribution register a cycle late, goes to the other pipe, and every
+lane reads both beats of its narrow source in the cycle where a masked
+micro-op reads v0 (S+2). The next cycle the stage picks each lane's chunk,
+places its bytes in the slots at the destination SEW and registers both
+beats, one register per pipe. The pipe reads no vs2 of its own, and the
+lane feeds the registered beat to X in place of the bank data.
+
+.. list-table:: Spread timing, S the select cycle
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - S+2
+     - narrow source read, both beats, in every lane (v0 as well when masked)
+   * - S+3
+     - chunks picked and spread, both beats registered for the pipe, first
+       read of the wide operands (R0)
+   * - S+4, S+5
+     - spread beats 0 and 1 used in X, old vd read
+   * - S+5, S+6
+     - destination beats written
+
+The table is the masked schedule, so the bank slots, the wakeup and the
+flight record need nothing new. The narrow source takes two reads at S+2,
+one in each bank of its parity, and v0 takes at most one more in each of
+its own, so no bank is read three times. The source is read two cycles
+after select, as v0 is, so its producer has already written both beats. An
+op that needs no spread keeps its schedule and its latency.
+
+Both source beats are read at once because, within one destination beat,
+some lanes need source beat 0 and others beat 1. The stage registers both
+destination beats together, and a pipe starts a micro-op at most every
+other cycle, so one register per pipe is enough. The path in the
+spread cycle is the bank output select, a route across the lanes, a 14-way
+chunk select and a 6-way slot select, all from registered controls.
+``kok_xlu_spread_check`` asserts that the narrow read comes exactly one
+cycle before the pipe's first read, that the pipe reads no vs2 from the
+banks, and that the operand is offered exactly while the micro-op is in X.
+
+Extensions are built on the stage. ``ENABLE_EXTEND`` stays off until the
+``extend`` program and the ``rgen_extend`` streams have run on both builds.
+
+Widening and narrowing plan
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The widening and narrowing forms are not built. We plan to run them as
+follows.
+
+- Widening ``.vv`` and ``.vx`` spread vs1 and vs2 with F = 2, ``.wv`` spreads
+  vs1 only and ``.wx`` needs no spread. The pipe command gains a datapath
+  SEW (the source SEW) next to the element SEW, which sets the active
+  bytes, the v0 bits and the slots. A second pair of narrow reads and a
+  second operand register per pipe carry vs1.
+- A masked ``.vv`` micro-op would read v0 and two narrow sources at S+2. When
+  all three physical registers have the same parity that is three reads of
+  one bank, which the slot table can never grant. Such a micro-op reads vs1
+  at S+2 and v0 and vs2 at S+3, holds the spread vs1 one more cycle, and
+  starts its pipe two cycles late. The arithmetic queue then has to claim
+  the read slot two cycles ahead.
+- The widening multiplies and multiply-adds take the same operands into the
+  multiply-accumulate pipe, with a third operand register and the same late
+  start in the multiply queue. The accumulator is old vd, read in M1 as
+  today.
+- A narrowing micro-op reads vs2 registers 2j and 2j+1 and runs four beats
+  in its pipe, in place in every lane, because each lane holds its own wide
+  elements. The shift amounts of ``.wv`` come through the spread stage (part
+  0 for register 2j, part 1 for register 2j+1) from one read. Destination
+  lane L, beat B takes the two 32-bit results of lane 2(L mod LANES/2)+B for
+  register L/(LANES/2), which is fixed wiring. A pack register per lane
+  collects them, and the destination is merged with old vd and written
+  through the mask-result write path two cycles after the last beat. vxsat
+  is the OR of the active saturated bytes of the four beats.
+
 ALU
 ~~~
 

@@ -82,6 +82,9 @@ on k = 0 and ``last`` on the final one.
 ``elem_base`` is k times the elements of one register at the EEW that is
 stepped (destination EEW, data EEW for memory, SEW for chains). For segment
 stores it is the first segment of the range.
+A narrow source of a widening or extending micro-op k is register k/F of its
+group, with F element slots per source element, and the lanes take part
+k mod F of it, so ``index`` also selects the part.
 ``old_valid`` is set when the destination may keep a byte: a masked form
 other than vmerge, vadc and vsbc, a multiply-add, a mask or element-0
 destination (``vlm.v`` included), a chain, a fractional destination EMUL,

@@ -65,7 +65,9 @@ fragment, which every lane receives in its P2 stage.
 With LMUL above 1 each micro-op reads the previous micro-op's destination as
 old vd, so the mask destination is built as a renamed chain.
 
-Widening, narrowing and extension spreads are not built.
+The spread stage built for ``vzext`` and ``vsext`` sits on the same network
+and is described with the lane datapath (Lane, Widening, narrowing and
+extension). The widening and narrowing forms are not built.
 
 Scalar move
 -----------
@@ -79,7 +81,7 @@ micro-op.
 Limitations
 -----------
 
-Widening and narrowing spreads are not built. The permutation, reduction and
+Widening and narrowing are not built. The permutation, reduction and
 mask engines below are built and tested on their own, but the unit does not
 connect them yet, so the sequencer still traps their instructions.
 
