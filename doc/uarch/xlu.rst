@@ -188,6 +188,10 @@ fragment, which every lane receives in its P2 stage.
 With LMUL above 1 each micro-op reads the previous micro-op's destination as
 old vd, so the mask destination is built as a renamed chain.
 
+The spread stage built for ``vzext`` and ``vsext`` sits on the same network
+and is described with the lane datapath (Lane, Widening, narrowing and
+extension). The widening and narrowing forms are not built.
+
 Permutation, reduction and mask engines
 ---------------------------------------
 
@@ -461,7 +465,7 @@ command to result of each operation at full rate.
 Limitations
 ~~~~~~~~~~~
 
-* Widening, narrowing and extension spreads are not built.
+* Widening and narrowing spreads are not built.
 * The sequencer still traps the instructions of these engines, because
   their classes stay switched off until the cross-lane top-level programs
   have passed on both builds. Only ``vmv.x.s`` runs at the top level through

@@ -16,6 +16,7 @@ interface kok_lane_if;
   logic div_write_beat;
   mask_cmd_t mask_cmd;  // v0 read this cycle
   net_cmd_t net_cmd;  // cross-lane source read this cycle
+  spread_cmd_t spread_cmd;  // narrow source read this cycle
 
   // cross-lane micro-op, with the read of its first beat
   logic xlu_cmd_valid;
@@ -67,6 +68,7 @@ interface kok_lane_if;
       output net_wr_preg,
       output net_wr_beat,
       input xlu_busy,
+      output spread_cmd,
       output vrf_rd_valid,
       output vrf_rd_preg,
       output vrf_rd_beat,
@@ -90,6 +92,7 @@ interface kok_lane_if;
       input net_wr_preg,
       input net_wr_beat,
       input net_wr_data,
+      input spread_cmd,
       input vrf_rd_valid,
       input vrf_rd_preg,
       input vrf_rd_beat,
@@ -103,6 +106,7 @@ interface kok_lane_if;
       input pipe_cmd,
       input mask_cmd,
       input net_cmd,
+      input spread_cmd,
       input xlu_cmd_valid,
       input xlu_cmd_ruop,
       input xlu_cmd_drop,
