@@ -44,6 +44,11 @@ active range is formed per bit. Inactive bytes take the old destination, or
 zero when the micro-op carries no old destination (the sequencer then
 guarantees every byte is active).
 
+The three pipes share this logic. The range test, the scalar replication,
+the v0 bit of each byte and the merge with the old destination are functions
+of ``kok_exec_pkg``, and ``kok_lane_saturation`` holds the saturation flag of
+beat 0 for the integer and multiply pipes.
+
 .. list-table::
    :header-rows: 1
 

@@ -235,6 +235,41 @@ package kok_exec_pkg;
     return add_read('0, OFF_NET_READ, ruop.psrc2, 1'b0);
   endfunction
 
+  // COMMIT MATCH
+  function automatic logic committed_now(logic [ROB_IDX_W-1:0] rob_idx,
+                                         logic [COMMIT_WIDTH-1:0] commit_valid,
+                                         logic [ROB_IDX_W-1:0] commit_rob_idx[COMMIT_WIDTH]);
+    logic hit = 1'b0;
+    for (int unsigned c = 0; c < COMMIT_WIDTH; c++) begin
+      if (commit_valid[c] && commit_rob_idx[c] == rob_idx) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // Pipe command of a selected micro-op, starting with beat 0.
+  function automatic pipe_cmd_t pipe_command(ruop_t ruop);
+    pipe_cmd_t cmd;
+    cmd.valid = 1'b1;
+    cmd.beat = 1'b0;
+    cmd.op = ruop.uop.op;
+    cmd.sew = ruop.uop.sew;
+    cmd.vxrm = ruop.uop.vxrm;
+    cmd.vl = ruop.uop.vl;
+    cmd.vstart = ruop.uop.vstart;
+    cmd.elem_base = ruop.uop.elem_base;
+    cmd.use_scalar = ruop.uop.use_scalar;
+    cmd.scalar = ruop.uop.scalar;
+    cmd.src1_valid = ruop.uop.src1_valid && !ruop.uop.use_scalar;
+    cmd.src2_valid = ruop.uop.src2_valid;
+    cmd.old_valid = ruop.uop.old_valid;
+    cmd.mask_valid = ruop.uop.mask_valid;
+    cmd.psrc1 = ruop.psrc1;
+    cmd.psrc2 = ruop.psrc2;
+    cmd.pold = ruop.pold;
+    cmd.pdst = ruop.pdst;
+    return cmd;
+  endfunction
+
   function automatic logic [PHYS_REGS-1:0] preg_bit(logic valid, logic [PREG_W-1:0] preg);
     return valid ? (PHYS_REGS'(1) << preg) : '0;
   endfunction
@@ -264,6 +299,75 @@ package kok_exec_pkg;
         preg_bit(ruop.uop.src3_valid, ruop.psrc3) | preg_bit(ruop.uop.old_valid, ruop.pold) |
         preg_bit(ruop.uop.mask_valid, ruop.pmask) | preg_bit(ruop.uop.dst_valid, ruop.pdst) |
         group_pregs(ruop);
+  endfunction
+
+  // LANE BEATS
+  // Register byte of byte i of a lane's beat.
+  function automatic logic [VL_W-1:0] lane_reg_byte(int unsigned lane, logic beat, int unsigned i);
+    return VL_W'(lane * LANE_REG_BYTES + i) + (beat ? VL_W'(LANE_BYTES) : '0);
+  endfunction
+
+  // Element index of every byte of a lane's beat.
+  function automatic logic [LANE_BYTES-1:0][VL_W-1:0] lane_elements(
+      int unsigned lane, logic beat, sew_e sew, logic [VL_W-1:0] elem_base);
+    logic [LANE_BYTES-1:0][VL_W-1:0] element;
+    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+      element[i] = elem_base + (lane_reg_byte(lane, beat, i) >> sew);
+    end
+    return element;
+  endfunction
+
+  // Bytes whose element lies in [vstart, vl).
+  function automatic logic [LANE_BYTES-1:0] body_bytes(int unsigned lane, pipe_cmd_t cmd);
+    logic [LANE_BYTES-1:0][VL_W-1:0] element = lane_elements(
+        lane, cmd.beat, cmd.sew, cmd.elem_base
+    );
+    logic [LANE_BYTES-1:0] body;
+    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+      body[i] = element[i] >= cmd.vstart && element[i] < cmd.vl;
+    end
+    return body;
+  endfunction
+
+  function automatic logic [LANE_BEAT_BITS-1:0] replicate_scalar(sew_e sew,
+                                                                 logic [XLEN-1:0] scalar);
+    unique case (sew)
+      SEW_8:   return {8{scalar[7:0]}};
+      SEW_16:  return {4{scalar[15:0]}};
+      SEW_32:  return {2{scalar[31:0]}};
+      default: return scalar;
+    endcase
+  endfunction
+
+  // v0 bit of each byte's element, from the micro-op's mask fragment.
+  function automatic logic [LANE_BYTES-1:0] fragment_bytes(int unsigned lane, logic beat, sew_e sew,
+                                                           logic [FRAG_W-1:0] fragment);
+    logic [LANE_BYTES-1:0] select;
+    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+      select[i] = fragment[$clog2(FRAG_W)'(lane_reg_byte(lane, beat, i)>>sew)];
+    end
+    return select;
+  endfunction
+
+  // Body bytes, and for a masked micro-op only those whose v0 bit is set.
+  function automatic logic [LANE_BYTES-1:0] active_bytes(
+      int unsigned lane, logic beat, sew_e sew, logic [LANE_BYTES-1:0] body, logic mask_valid,
+      logic [FRAG_W-1:0] fragment);
+    return body & (mask_valid ? fragment_bytes(lane, beat, sew, fragment) : '1);
+  endfunction
+
+  function automatic logic [LANE_BEAT_BITS-1:0] byte_bits(logic [LANE_BYTES-1:0] bytes);
+    logic [LANE_BEAT_BITS-1:0] bits;
+    for (int unsigned i = 0; i < LANE_BYTES; i++) bits[8*i+:8] = {8{bytes[i]}};
+    return bits;
+  endfunction
+
+  // Active bits take the result and the others the old destination, or zero
+  // when the micro-op reads no old destination.
+  function automatic logic [LANE_BEAT_BITS-1:0] merge_old(
+      logic [LANE_BEAT_BITS-1:0] active, logic [LANE_BEAT_BITS-1:0] result, logic old_valid,
+      logic [LANE_BEAT_BITS-1:0] old);
+    return (active & result) | (~active & (old_valid ? old : '0));
   endfunction
 
 endpackage

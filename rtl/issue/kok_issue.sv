@@ -353,29 +353,6 @@ module kok_issue
     end
   end
 
-  function automatic pipe_cmd_t make_cmd(ruop_t ruop);
-    pipe_cmd_t cmd;
-    cmd.valid = 1'b1;
-    cmd.beat = 1'b0;
-    cmd.op = ruop.uop.op;
-    cmd.sew = ruop.uop.sew;
-    cmd.vxrm = ruop.uop.vxrm;
-    cmd.vl = ruop.uop.vl;
-    cmd.vstart = ruop.uop.vstart;
-    cmd.elem_base = ruop.uop.elem_base;
-    cmd.use_scalar = ruop.uop.use_scalar;
-    cmd.scalar = ruop.uop.scalar;
-    cmd.src1_valid = ruop.uop.src1_valid && !ruop.uop.use_scalar;
-    cmd.src2_valid = ruop.uop.src2_valid;
-    cmd.old_valid = ruop.uop.old_valid;
-    cmd.mask_valid = ruop.uop.mask_valid;
-    cmd.psrc1 = ruop.psrc1;
-    cmd.psrc2 = ruop.psrc2;
-    cmd.pold = ruop.pold;
-    cmd.pdst = ruop.pdst;
-    return cmd;
-  endfunction
-
   always_ff @(posedge clk) begin
     if (rst) begin
       r0_pipe <= 1'(PIPE_FXP);
@@ -395,7 +372,7 @@ module kok_issue
       net_cmd.valid <= net_dist_valid && !(ctrl.squash && net_dist.uop.exec_commit);
       for (int unsigned p = 0; p < INT_PIPES; p++) begin
         if (pipe_cmd[p].valid && !pipe_cmd[p].beat) pipe_cmd[p].beat <= 1'b1;
-        else if (pipe_start[p]) pipe_cmd[p] <= make_cmd(start_ruop);
+        else if (pipe_start[p]) pipe_cmd[p] <= pipe_command(start_ruop);
         else pipe_cmd[p].valid <= 1'b0;
       end
     end

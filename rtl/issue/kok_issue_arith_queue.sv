@@ -55,16 +55,6 @@ module kok_issue_arith_queue
   logic        [  SLOT_W-1:0] pick_slot;
   logic                       push_commit;
 
-  function automatic logic committed_now(logic [ROB_IDX_W-1:0] rob_idx,
-                                         logic [COMMIT_WIDTH-1:0] cvalid,
-                                         logic [ROB_IDX_W-1:0] cidx[COMMIT_WIDTH]);
-    logic hit = 1'b0;
-    for (int unsigned c = 0; c < COMMIT_WIDTH; c++) begin
-      if (cvalid[c] && cidx[c] == rob_idx) hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
   function automatic logic sources_ready(ruop_t ruop, logic [PHYS_REGS-1:0] ready);
     return (!ruop.uop.src1_valid || ruop.uop.use_scalar || ready[ruop.psrc1])
         && (!ruop.uop.src2_valid || ready[ruop.psrc2])

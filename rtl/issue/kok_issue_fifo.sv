@@ -40,16 +40,6 @@ module kok_issue_fifo
   assign head_ruop  = entries[head];
   assign head_next  = pop ? head + 1'b1 : head;
 
-  function automatic logic committed_now(logic [ROB_IDX_W-1:0] rob_idx,
-                                         logic [COMMIT_WIDTH-1:0] cvalid,
-                                         logic [ROB_IDX_W-1:0] cidx[COMMIT_WIDTH]);
-    logic hit = 1'b0;
-    for (int unsigned c = 0; c < COMMIT_WIDTH; c++) begin
-      if (cvalid[c] && cidx[c] == rob_idx) hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
   // COMMIT TRACKING
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin

@@ -184,29 +184,6 @@ module kok_issue_mul
   assign mac_ruop = (hold_valid && !hold_div) ? hold : dist_ruop;
   assign div_start_ruop = (hold_valid && hold_div) ? hold : dist_ruop;
 
-  function automatic pipe_cmd_t make_cmd(ruop_t ruop);
-    pipe_cmd_t cmd;
-    cmd.valid = 1'b1;
-    cmd.beat = 1'b0;
-    cmd.op = ruop.uop.op;
-    cmd.sew = ruop.uop.sew;
-    cmd.vxrm = ruop.uop.vxrm;
-    cmd.vl = ruop.uop.vl;
-    cmd.vstart = ruop.uop.vstart;
-    cmd.elem_base = ruop.uop.elem_base;
-    cmd.use_scalar = ruop.uop.use_scalar;
-    cmd.scalar = ruop.uop.scalar;
-    cmd.src1_valid = ruop.uop.src1_valid && !ruop.uop.use_scalar;
-    cmd.src2_valid = ruop.uop.src2_valid;
-    cmd.old_valid = ruop.uop.old_valid;
-    cmd.mask_valid = ruop.uop.mask_valid;
-    cmd.psrc1 = ruop.psrc1;
-    cmd.psrc2 = ruop.psrc2;
-    cmd.pold = ruop.pold;
-    cmd.pdst = ruop.pdst;
-    return cmd;
-  endfunction
-
   // COMMANDS
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -214,10 +191,10 @@ module kok_issue_mul
       div_cmd.valid <= 1'b0;
     end else begin
       if (mac_cmd.valid && !mac_cmd.beat) mac_cmd.beat <= 1'b1;
-      else if (mac_start) mac_cmd <= make_cmd(mac_ruop);
+      else if (mac_start) mac_cmd <= pipe_command(mac_ruop);
       else mac_cmd.valid <= 1'b0;
       if (div_cmd.valid && !div_cmd.beat) div_cmd.beat <= 1'b1;
-      else if (div_start) div_cmd <= make_cmd(div_start_ruop);
+      else if (div_start) div_cmd <= pipe_command(div_start_ruop);
       else div_cmd.valid <= 1'b0;
     end
   end

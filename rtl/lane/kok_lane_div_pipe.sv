@@ -34,13 +34,6 @@ module kok_lane_div_pipe
     output logic [LANE_BEAT_BITS-1:0] wr_data
 );
 
-  localparam int unsigned LANE_BYTE_BASE = LANE * LANE_REG_BYTES;
-  localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
-
-  function automatic logic [VL_W-1:0] reg_byte(logic beat, int unsigned i);
-    return VL_W'(LANE_BYTE_BASE + i) + (beat ? VL_W'(LANE_BYTES) : '0);
-  endfunction
-
   // R STAGE
   logic [LANE_BYTES-1:0] r_body;
   logic [LANE_BEAT_BITS-1:0] r_scalar;
@@ -50,22 +43,8 @@ module kok_lane_div_pipe
   assign src_rd_preg[1] = cmd.psrc2;
   assign src_rd_beat = cmd.beat;
 
-  always_comb begin
-    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      logic [VL_W-1:0] element;
-      element   = cmd.elem_base + (reg_byte(cmd.beat, i) >> cmd.sew);
-      r_body[i] = element >= cmd.vstart && element < cmd.vl;
-    end
-  end
-
-  always_comb begin
-    unique case (cmd.sew)
-      SEW_8:   r_scalar = {8{cmd.scalar[7:0]}};
-      SEW_16:  r_scalar = {4{cmd.scalar[15:0]}};
-      SEW_32:  r_scalar = {2{cmd.scalar[31:0]}};
-      default: r_scalar = cmd.scalar;
-    endcase
-  end
+  assign r_body = body_bytes(LANE, cmd);
+  assign r_scalar = replicate_scalar(cmd.sew, cmd.scalar);
 
   // X STAGE
   logic x_valid;
@@ -125,10 +104,7 @@ module kok_lane_div_pipe
 
   always_ff @(posedge clk) begin
     if (x_valid) begin
-      for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-        hold_active[x_beat][i] <= x_body[i] &&
-            (!x_mask_valid || x_fragment[FRAG_INDEX_W'(reg_byte(x_beat, i)>>x_sew)]);
-      end
+      hold_active[x_beat] <= active_bytes(LANE, x_beat, x_sew, x_body, x_mask_valid, x_fragment);
     end
     if (x_valid && x_beat) begin
       hold_a <= x_a;
@@ -195,16 +171,18 @@ module kok_lane_div_pipe
   );
 
   // WRITE
-  always_comb begin
-    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      wr_data[8*i+:8] = hold_active[write_beat][i] ? hold_result[write_beat][8*i+:8]
-          : hold_old_valid ? hold_old[write_beat][8*i+:8] : 8'h00;
-    end
-  end
+  assign wr_data = merge_old(
+      byte_bits(
+          hold_active[write_beat]
+      ),
+      hold_result[write_beat],
+      hold_old_valid,
+      hold_old[write_beat]
+  );
 
   assign wr_valid = write;
-  assign wr_preg  = hold_pdst;
-  assign wr_beat  = write_beat;
+  assign wr_preg = hold_pdst;
+  assign wr_beat = write_beat;
 
   // The issue unit starts a divide only when the previous one has written,
   // so busy is only observed by the checker.

@@ -32,18 +32,6 @@ module kok_lane_mac_pipe
     output logic saturated  // an active element of the micro-op whose last beat left W saturated
 );
 
-  localparam int unsigned LANE_BYTE_BASE = LANE * LANE_REG_BYTES;
-  localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
-
-  function automatic logic [VL_W-1:0] reg_byte(logic beat, int unsigned i);
-    return VL_W'(LANE_BYTE_BASE + i) + (beat ? VL_W'(LANE_BYTES) : '0);
-  endfunction
-
-  // vmadd and vnmsub multiply old vd and add vs2, the others add old vd.
-  function automatic logic multiplies_old(op_e op);
-    return op inside {OP_MADD, OP_NMSUB};
-  endfunction
-
   // R STAGE
   logic [LANE_BYTES-1:0] r_body;
   logic [LANE_BEAT_BITS-1:0] r_scalar;
@@ -57,22 +45,8 @@ module kok_lane_mac_pipe
   assign src_rd_preg[1] = r_swap ? cmd.pold : cmd.psrc2;
   assign src_rd_beat = cmd.beat;
 
-  always_comb begin
-    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      logic [VL_W-1:0] element;
-      element   = cmd.elem_base + (reg_byte(cmd.beat, i) >> cmd.sew);
-      r_body[i] = element >= cmd.vstart && element < cmd.vl;
-    end
-  end
-
-  always_comb begin
-    unique case (cmd.sew)
-      SEW_8:   r_scalar = {8{cmd.scalar[7:0]}};
-      SEW_16:  r_scalar = {4{cmd.scalar[15:0]}};
-      SEW_32:  r_scalar = {2{cmd.scalar[31:0]}};
-      default: r_scalar = cmd.scalar;
-    endcase
-  end
+  assign r_body = body_bytes(LANE, cmd);
+  assign r_scalar = replicate_scalar(cmd.sew, cmd.scalar);
 
   // M1 STAGE
   logic m1_valid;
@@ -119,16 +93,11 @@ module kok_lane_mac_pipe
 
   assign m1_fragment = m1_beat ? fragment_hold : mask_fragment;
 
-  always_comb begin
-    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      m1_active[i] = m1_body[i] &&
-          (!m1_mask_valid || m1_fragment[FRAG_INDEX_W'(reg_byte(m1_beat, i)>>m1_sew)]);
-    end
-  end
+  assign m1_active = active_bytes(LANE, m1_beat, m1_sew, m1_body, m1_mask_valid, m1_fragment);
 
   assign addend_rd_valid = m1_valid && (m1_swap ? m1_src2_valid : m1_old_valid);
-  assign addend_rd_preg  = m1_swap ? m1_psrc2 : m1_pold;
-  assign addend_rd_beat  = m1_beat;
+  assign addend_rd_preg = m1_swap ? m1_psrc2 : m1_pold;
+  assign addend_rd_beat = m1_beat;
 
   logic [LANE_BEAT_BITS-1:0] mac_result;
   logic [LANE_BYTES-1:0] mac_saturated;
@@ -212,27 +181,21 @@ module kok_lane_mac_pipe
     w_saturated <= mac_saturated;
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      wr_data[8*i+:8] = w_active[i] ? w_result[8*i+:8] : w_old_valid ? w_old[8*i+:8] : 8'h00;
-    end
-  end
+  assign wr_data  = merge_old(byte_bits(w_active), w_result, w_old_valid, w_old);
 
   assign wr_valid = w_valid;
   assign wr_preg  = w_pdst;
   assign wr_beat  = w_beat;
 
   // SATURATION
-  logic saturated_hold;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      saturated_hold <= 1'b0;
-      saturated <= 1'b0;
-    end else begin
-      if (w_valid && !w_beat) saturated_hold <= |(w_saturated & w_active);
-      saturated <= w_valid && w_beat && (saturated_hold || |(w_saturated & w_active));
-    end
-  end
+  kok_lane_saturation u_saturation (
+      .clk      (clk),
+      .rst      (rst),
+      .valid    (w_valid),
+      .beat     (w_beat),
+      .flags    (w_saturated),
+      .active   (w_active),
+      .saturated(saturated)
+  );
 
 endmodule

@@ -47,15 +47,9 @@ module kok_lane_pipe
     output logic [LANE_BEAT_BITS-1:0] pack_wr_data
 );
 
-  localparam int unsigned LANE_BYTE_BASE = LANE * LANE_REG_BYTES;
   localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
   localparam int unsigned BEAT_BIT_W = $clog2(LANE_BEAT_BITS);
   localparam int unsigned BYTE_INDEX_W = $clog2(LANE_BYTES);
-
-  // Register byte index of byte i of this lane's beat.
-  function automatic logic [VL_W-1:0] reg_byte(logic beat, int unsigned i);
-    return VL_W'(LANE_BYTE_BASE + i) + (beat ? VL_W'(LANE_BYTES) : '0);
-  endfunction
 
   // Bits at or above position, clamped to the beat.
   function automatic logic [LANE_BEAT_BITS-1:0] bits_from(logic signed [VL_W+1:0] position);
@@ -85,32 +79,26 @@ module kok_lane_pipe
   assign src_rd_beat = cmd.beat;
 
   // Elements below vstart or at vl and above keep their old bytes.
+  assign r_body = body_bytes(LANE, cmd);
+
   always_comb begin
+    logic [LANE_BYTES-1:0][VL_W-1:0] element;
+    element = lane_elements(LANE, cmd.beat, cmd.sew, cmd.elem_base);
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      logic [VL_W-1:0] element;
-      element = cmd.elem_base + (reg_byte(cmd.beat, i) >> cmd.sew);
-      r_body[i] = element >= cmd.vstart && element < cmd.vl;
-      r_first[i] = element == '0;
-      r_index[8*i+:8] = 8'(element >> (8 * (i & ((1 << cmd.sew) - 1))));
+      r_first[i] = element[i] == '0;
+      r_index[8*i+:8] = 8'(element[i] >> (8 * (i & ((1 << cmd.sew) - 1))));
     end
   end
 
   // Mask logical ops count vstart and vl in bits of the register.
-  assign r_bit_base = (VL_W + 2)'(reg_byte(cmd.beat, 0)) <<< 3;
+  assign r_bit_base = (VL_W + 2)'(lane_reg_byte(LANE, cmd.beat, 0)) <<< 3;
   assign r_bit_body = bits_from(
       $signed({2'b00, cmd.vstart}) - r_bit_base
   ) & ~bits_from(
       $signed({2'b00, cmd.vl}) - r_bit_base
   );
 
-  always_comb begin
-    unique case (cmd.sew)
-      SEW_8:   r_scalar = {8{cmd.scalar[7:0]}};
-      SEW_16:  r_scalar = {4{cmd.scalar[15:0]}};
-      SEW_32:  r_scalar = {2{cmd.scalar[31:0]}};
-      default: r_scalar = cmd.scalar;
-    endcase
-  end
+  assign r_scalar = replicate_scalar(cmd.sew, cmd.scalar);
 
   // X STAGE
   logic x_valid;
@@ -169,16 +157,17 @@ module kok_lane_pipe
 
   // Merge and the carry ops read v0 as an operand, so every body element is
   // written. vmv.s.x writes element 0 only.
+  assign x_select   = fragment_bytes(LANE, x_beat, x_sew, x_fragment);
+
   always_comb begin
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
-      x_select[i] = x_fragment[FRAG_INDEX_W'(reg_byte(x_beat, i)>>x_sew)];
       x_active[i] = x_body[i] && (!x_mask_valid
           || x_op inside {OP_MERGE, OP_ADC, OP_SBC, OP_MADC, OP_MSBC}
           || x_select[i]) && (x_op != OP_MV_S_X || x_first[i]);
-      x_active_bits[8*i+:8] = {8{x_active[i]}};
     end
-    if (mask_logic_op(x_op)) x_active_bits = x_bit_body;
   end
+
+  assign x_active_bits = mask_logic_op(x_op) ? x_bit_body : byte_bits(x_active);
 
   assign x_a = x_use_scalar ? x_scalar : src_data[0];
 
@@ -271,11 +260,7 @@ module kok_lane_pipe
     assign pack_take = '0;
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < LANE_BEAT_BITS; i++) begin
-      wr_data[i] = w_active_bits[i] ? w_result[i] : w_old_valid && old_data[i];
-    end
-  end
+  assign wr_data  = merge_old(w_active_bits, w_result, w_old_valid, old_data);
 
   assign wr_valid = w_valid && !w_pack;
   assign wr_preg  = w_pdst;
@@ -351,17 +336,14 @@ module kok_lane_pipe
   assign pack_wr_beat  = p2_beat;
 
   // SATURATION
-  // Beat 0 is held until beat 1 leaves W, so the flag covers the micro-op.
-  logic saturated_hold;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      saturated_hold <= 1'b0;
-      saturated <= 1'b0;
-    end else begin
-      if (w_valid && !w_beat) saturated_hold <= |(w_saturated & w_active);
-      saturated <= w_valid && w_beat && (saturated_hold || |(w_saturated & w_active));
-    end
-  end
+  kok_lane_saturation u_saturation (
+      .clk      (clk),
+      .rst      (rst),
+      .valid    (w_valid),
+      .beat     (w_beat),
+      .flags    (w_saturated),
+      .active   (w_active),
+      .saturated(saturated)
+  );
 
 endmodule
