@@ -22,7 +22,7 @@ Queues
      - oldest ready first
      - ALU or fixed-point pipe
    * - multiply
-     - 4
+     - 8
      - in order
      - multiply-accumulate or divide pipe
    * - cross-lane
@@ -81,6 +81,12 @@ the unit posts that write at offset 9 of the slot table, beyond the reach of
 every pick, and beat 1 follows in the next cycle. The lanes write both beats
 on ``div_write``. Readiness is set two cycles before the last write, and
 ``written`` with it.
+
+The queue holds the eight micro-ops of an LMUL=8 multiply. Rename is in
+order, so a multiply that waits for load data in a shallower queue would hold
+back the loads of the next strip behind it. With four entries the large
+build's axpy kernel found the multiply queue full and the memory queue empty
+in about a third of its cycles.
 
 Only one masked micro-op may read v0 per cycle, so a masked multiply pick
 keeps the arithmetic queue from picking a masked entry in the same cycle.

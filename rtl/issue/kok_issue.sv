@@ -4,7 +4,7 @@ module kok_issue
   import kok_exec_pkg::*;
 #(
     parameter int unsigned ARITH_DEPTH = 8,
-    parameter int unsigned MUL_DEPTH   = 4,
+    parameter int unsigned MUL_DEPTH   = 8,
     parameter int unsigned XLU_DEPTH   = 4,
     parameter int unsigned MEM_DEPTH   = 8
 ) (
