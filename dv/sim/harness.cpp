@@ -370,6 +370,18 @@ void Harness::sample_and_clock() {
     e.temporal = (top_->trace_temporal >> t) & 1;
   }
   s.counter_value = top_->counter_value;
+  s.issue = false;
+  s.write = false;
+#ifdef KOK_SIM_BACKDOOR
+  if (svScope scope = svGetScopeFromName("TOP.kok_vpu.u_backdoor")) {
+    svBit issue = 0;
+    svBit write = 0;
+    svSetScope(scope);
+    kok_backdoor_activity(&issue, &write);
+    s.issue = issue;
+    s.write = write;
+  }
+#endif
 
   AxiRequest& a = s.axi;
   a.awvalid = top_->axi_awvalid;
@@ -538,6 +550,14 @@ void Harness::process_transfers() {
   // REGION FIGURES
   joins_now_ = s.counter_value;
   if (region_ != 0) {
+    if (s.issue && !region_issued_) {
+      region_issued_ = true;
+      region_first_issue_ = cycle_;
+    }
+    if (s.write) {
+      region_wrote_ = true;
+      region_last_write_ = cycle_;
+    }
     if (s.axi.arvalid && top_->axi_arready && region_lines_.count(s.axi.araddr / AxiMemory::kLineBytes))
       region_range_reads_++;
     for (const Sample::TraceEvent& e : s.trace) {
@@ -1080,6 +1100,21 @@ void Harness::close_region() {
     std::printf("%s: loads need %" PRIu64 " bytes, %.1f%% of the read-port bound\n", name.c_str(), region_load_bytes_,
                 100.0 * load_share);
 
+  // The span of the chaining target, counted like the cycles of a region.
+  bool executed = region_issued_ && region_wrote_ && region_last_write_ >= region_first_issue_;
+  uint64_t exec_cycles = executed ? region_last_write_ - region_first_issue_ + 1 : 0;
+  if (executed)
+    std::printf("%s: %" PRIu64 " cycles from the first issue to the last register write\n", name.c_str(),
+                exec_cycles);
+  auto exec_limit = options_.mark_max_exec.find(mark);
+  if (exec_limit != options_.mark_max_exec.end()) {
+    if (!executed)
+      fail(name + " has no issue followed by a register write, or the build has no backdoor");
+    else if (exec_cycles > exec_limit->second)
+      fail(name + " took " + std::to_string(exec_cycles) + " cycles from the first issue to the last register write, target " +
+           std::to_string(exec_limit->second));
+  }
+
   auto limit = options_.mark_max_cycles.find(mark);
   if (limit != options_.mark_max_cycles.end() && cycles > limit->second)
     fail(name + " took " + std::to_string(cycles) + " cycles, target " + std::to_string(limit->second));
@@ -1128,6 +1163,8 @@ void Harness::open_region(const Event& e) {
   region_ = e.mark;
   region_started_ = false;
   region_dispatches_ = 0;
+  region_issued_ = false;
+  region_wrote_ = false;
   region_load_bytes_ = 0;
   region_axi_ = axi_->counts();
   gap_ = 0;
@@ -1206,6 +1243,7 @@ int Harness::run() {
     close_region();
     std::vector<unsigned> targeted;
     for (auto& m : options_.mark_max_cycles) targeted.push_back(m.first);
+    for (auto& m : options_.mark_max_exec) targeted.push_back(m.first);
     for (auto& m : options_.mark_max_of) targeted.push_back(m.first);
     for (auto& m : options_.mark_min_read) targeted.push_back(m.first);
     for (auto& m : options_.mark_gather) targeted.push_back(m.first);

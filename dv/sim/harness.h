@@ -40,6 +40,7 @@ struct Options {
   bool full_isa = false;    // the model executes every instruction it knows
   // Limits on measured regions, by region number
   std::map<unsigned, uint64_t> mark_max_cycles;
+  std::map<unsigned, uint64_t> mark_max_exec;  // first issue to last register write
   std::map<unsigned, unsigned> mark_max_of;  // no slower than that region
   std::map<unsigned, double> mark_min_read;  // fraction of R beats per cycle
   // Memory figures of regions, reported against their target without failing
@@ -203,6 +204,7 @@ class Harness {
       bool temporal;
     } trace[4];  // one per trace slot
     uint64_t counter_value;
+    bool issue, write;  // a micro-op left an issue queue, a register was written
     AxiRequest axi;
     bool resp, mmu;  // offered and not yet accepted
   } s_{}, held_{};
@@ -229,6 +231,10 @@ class Harness {
   bool region_started_ = false;
   uint64_t region_start_ = 0;
   uint64_t region_quiet_since_ = 0;
+  bool region_issued_ = false;
+  uint64_t region_first_issue_ = 0;
+  bool region_wrote_ = false;
+  uint64_t region_last_write_ = 0;
   uint64_t region_dispatches_ = 0;
   uint64_t region_load_bytes_ = 0;  // bytes the region's vector loads need
   AxiCounts region_axi_;

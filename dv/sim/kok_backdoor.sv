@@ -1,4 +1,4 @@
-// Testbench backdoor that reads architectural vector registers while the unit is idle.
+// Testbench backdoor that reads architectural vector registers and execution activity.
 module kok_backdoor
   import kok_pkg::*;
 (
@@ -19,8 +19,25 @@ module kok_backdoor
     end
   end
 
+  // Any micro-op leaving an issue queue, and any register write of lane 0
+  // after zeroing. Every lane writes in the same cycle.
+  logic issued;
+  logic [BANKS-1:0] lane_writes;
+
+  assign issued = u_issue.arith_sel || u_issue.u_mul.pop || u_issue.xlu_sel || u_issue.mem_pop;
+
+  for (genvar k = 0; k < BANKS; k++) begin : g_write_tap
+    assign lane_writes[k] = g_lane[0].u_lane.bank_wr_en[k] && !u_issue.zeroing;
+  end
+
   // DPI ACCESS
   export "DPI-C" function kok_backdoor_read_vreg;
+  export "DPI-C" function kok_backdoor_activity;
+
+  function automatic void kok_backdoor_activity(output bit issue, output bit write);
+    issue = issued;
+    write = |lane_writes;
+  endfunction
 
   function automatic void kok_backdoor_read_vreg(input int areg, output bit [VLEN-1:0] data);
     logic [PREG_W-1:0] preg;

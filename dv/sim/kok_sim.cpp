@@ -12,8 +12,8 @@ void usage() {
   std::printf(
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
-      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-of N:M] [--mark-min-read N:F]\n"
-      "               [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
+      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-exec N:C] [--mark-max-of N:M]\n"
+      "               [--mark-min-read N:F] [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
@@ -110,13 +110,17 @@ int main(int argc, char** argv) {
         options.mem_size = std::strtoull(end + 1, &end, 0);
         ok = *end == 0 && options.mem_size > 0;
       }
-    } else if (name == "--mark-max-cycles" || name == "--mark-max-of" || name == "--mark-min-read") {
+    } else if (name == "--mark-max-cycles" || name == "--mark-max-exec" || name == "--mark-max-of" ||
+               name == "--mark-min-read") {
       unsigned region = 0;
       std::string limit;
       ok = region_limit(value, region, limit);
       if (ok && name == "--mark-max-cycles") {
         ok = number(limit.c_str(), n);
         options.mark_max_cycles[region] = n;
+      } else if (ok && name == "--mark-max-exec") {
+        ok = number(limit.c_str(), n);
+        options.mark_max_exec[region] = n;
       } else if (ok && name == "--mark-max-of") {
         ok = number(limit.c_str(), n) && n > 0;
         options.mark_max_of[region] = unsigned(n);
