@@ -109,7 +109,7 @@ Simulation time is the cycle number, so an assertion message of the design names
 Measured regions
 ~~~~~~~~~~~~~~~~
 
-A program marks a region with the hint ``slti x0, x0, N`` (N from 1 to 2047) and closes it with ``slti x0, x0, 0``. The harness waits for the unit and the AXI model to go idle at each mark, leaves no gap between the dispatches of the region, and measures it from its first dispatch to the last cycle in which a response was owed or ``status_busy`` was high. A region prints its cycles, instructions, AXI reads and R-channel use.
+A program marks a region with the hint ``slti x0, x0, N`` (N from 1 to 2047) and closes it with ``slti x0, x0, 0``. The harness waits for the unit and the AXI model to go idle at each mark, leaves no gap between the dispatches of the region, and measures it from its first dispatch to the last cycle in which a response was owed or ``status_busy`` was high. A region prints its cycles, instructions, AXI reads and R-channel use. It also prints the cycles from the first micro-op that leaves an issue queue to the last register write in lane 0, which the backdoor reads from the issue unit and the banks. Every lane writes in the same cycle.
 
 The memory figures are printed as lines that start with ``figure`` and end in ``met``, ``missed`` or ``for information``. A missed figure does not fail the run. The closing line counts it and ``make test`` shows every figure line. The hit rate of a range counts lookups of its lines: trace hits, AR transfers and joins. Joins are taken from counter 7, which the harness samples every cycle, so a program must give a range only where no other line can be joined. ``a0`` holds the first virtual address of the range and ``a1`` its length at the mark.
 
@@ -179,6 +179,9 @@ Options
    * - ``--mark-max-cycles N:C``
      - none
      - Region N must take at most C cycles
+   * - ``--mark-max-exec N:C``
+     - none
+     - Region N must take at most C cycles from the first micro-op that leaves an issue queue to the last register write, both cycles counted
    * - ``--mark-max-of N:M``
      - none
      - Region N must take no more cycles than region M
@@ -374,7 +377,7 @@ Programs
    * - ``slide_pressure``
      - ``vslidedown.vi v8, v8, 1`` at LMUL 8 and a masked compare into v0 while loads of two LMUL 8 groups hold most physical registers
    * - ``chaining``
-     - One LMUL 8, SEW 64 ``vadd.vv`` alone (region 3), two independent ones (region 2) and two dependent ones (region 1). Region 1 must take at most 26 cycles and no more than region 2 (review row 6)
+     - One LMUL 8, SEW 64 ``vadd.vv`` alone (region 3), two independent ones (region 2) and two dependent ones (region 1). Region 1 must take at most 26 cycles from its first issue to its last register write, and no more cycles from dispatch to idle than region 2 (review row 6)
    * - ``axpy``
      - Integer axpy on 4096 64-bit elements at LMUL 8, software-pipelined over two pairs of register groups, in region 1, which must reach 80% of the read-port bound (review rows 7 and 8)
    * - ``axpy_add``
@@ -430,7 +433,7 @@ With the load-store unit's strided, indexed, whole-register, mask and fault-only
 
 The first large-build run found that the strobe check counted every element of an indexed store, while the interface lets elements of one store to the same bytes of a line merge into one write. ``scatter_dup`` and ``histogram`` failed on that check alone, with data correct. The check now takes the bytes of each instruction once as its lower bound.
 
-``chaining`` measures from the first dispatch handshake to the first cycle with every response in and ``status_busy`` low, so it includes the front end and bounds first issue to last group written from above. It took 24 cycles before the issue unit gained its registered distribution stage and 27 after, on both builds, so it is listed as failing. The requirement's span is measured as 22 cycles in ``unit-exec``. ``axpy_add`` (``vadd`` in place of ``vmacc``, for information) and ``axpy`` show that the unit-stride path limits the kernel. On the small build each 64-byte line is read twice, once for each 32-byte register.
+``chaining`` judges the pair from the first micro-op that leaves an issue queue to the last register write, the span the requirement names. It measures 21 cycles on the small build. The span from the first dispatch to idle, which also holds the front end and the release of the last registers, is 27 cycles and is printed for information. ``axpy_add`` (``vadd`` in place of ``vmacc``, for information) and ``axpy`` show that the unit-stride path limits the kernel. On the small build each 64-byte line is read twice, once for each 32-byte register.
 
 Mutants
 -------
