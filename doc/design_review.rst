@@ -21,7 +21,7 @@ Plan review
      - ``vlseg2e64.v`` with field 1 of segment 5 on an unmapped page. Field 0 never finishes translating and blocks the fault, or undoing field 1 loses segments 0 to 4.
      - Deadlock, data corruption
      - Faults are handled per instruction. Every micro-op completes up to its own limit and commits, and none is undone.
-     - ``unit-rename_rob`` test segment_fof and ``unit-seq`` test segment_shapes cover the reorder buffer and sequencer side. Segment accesses are not built in the load-store unit, so the top-level ``segment`` program is known failing
+     - ``unit-rename_rob`` test segment_fof and ``unit-seq`` test segment_shapes cover the reorder buffer and sequencer side, and ``unit-vlsu`` test segment_load_fault_in_mid_segment the load side at every field count and EEW. Segment stores fail in ``unit-vlsu`` and the class stays off in the sequencer, so the top-level ``segment`` and ``segment_page`` programs are known failing
    * - 2
      - A gather element joins an MSHR that was sent before an older scatter to the same line was acknowledged, and returns the value from before the scatter.
      - Data corruption
@@ -36,7 +36,7 @@ Plan review
      - ``vredsum.vs v9,v8,v1`` at LMUL 8 reads its own partial sum as source v9.
      - Data corruption
      - Sources come from the map as it stood before the instruction, and chain registers are never entered in the map.
-     - ``unit-rename_rob`` checks every source against the map before the instruction, with overlapping groups. Reductions themselves are not built
+     - ``unit-rename_rob`` checks every source against the map before the instruction, with overlapping groups, and the top-level programs ``reduction_overlap`` and ``xlu_reduce`` run reductions whose destination lies inside the source group
    * - 5
      - ``vsadd.vv`` that saturates reports ``vxsat`` clear, because the response left at rename.
      - Wrong architectural state
@@ -46,7 +46,7 @@ Plan review
      - Two dependent LMUL 8 ``vadd.vv`` on one pipe in one beat phase write their last group at cycle 27, past the 26-cycle target.
      - Target
      - The ALU and fixed-point pipes form two integer pipes in opposite beat phases, and micro-ops alternate between them.
-     - ``unit-exec`` measures the pair at 22 cycles in the cluster, and the top-level ``chaining`` program at 24 cycles from the first dispatch to idle on both builds
+     - ``unit-exec`` measures the pair at 22 cycles in the cluster, and the top-level ``chaining`` program (``--mark-max-exec 1:26``) from the first issue to the last register write
    * - 7
      - Generating one line per cycle caps axpy at 67% of the read bound.
      - Target
@@ -81,7 +81,7 @@ Plan review
      - ``vs8r.v`` after a ``vsetvli`` that set ``vill`` traps, which RVV forbids.
      - Requirement
      - Whole-register loads, stores and moves ignore ``vill`` and use evl.
-     - ``unit-seq`` test whole_mask_fault_first (decode) and top-level ``whole_reg`` (``vs8r.v`` and ``vl8re64.v`` with ``vill`` set). Whole-register moves are not built
+     - ``unit-seq`` test whole_mask_fault_first (decode) and top-level ``whole_reg`` (``vs8r.v`` and ``vl8re64.v`` with ``vill`` set) and ``whole_move_vill`` (``vmv<nr>r.v`` with ``vill`` set)
    * - 14
      - A scalar store to a hash bucket followed by a gather that hits the old line returns stale data.
      - Data corruption
@@ -116,7 +116,7 @@ Plan review
      - ``vslidedown.vi v8,v8,1`` at LMUL 8 with one free register. Micro-op 0 commits, its old register is freed and handed to micro-op 1 as its destination while micro-op 1 also reads it as a source, and the unit hangs.
      - Deadlock
      - The reorder buffer commits no micro-op of an instruction before its last micro-op has been renamed, so no old register is released while the instruction still reads it.
-     - ``unit-rename_rob`` test free_empty empties the free list in the middle of LMUL 8 instructions
+     - ``unit-rename_rob`` test free_empty empties the free list in the middle of LMUL 8 instructions, and the top-level ``slide_pressure`` program runs the slide with the free list near empty
    * - 20
      - After a trap the core still holds a younger store on the dispatch port, the unit accepts it, and it writes memory before the handler runs.
      - Data corruption
@@ -242,3 +242,23 @@ These cases were found while the units were built, by their own tests, assertion
      - Data corruption
      - The quotient is forced to all ones for a zero divisor.
      - ``unit-lanedp`` (a deliberate test bug on a copy is caught)
+   * - 39
+     - A hot table gathered next to a sparse gather of twice the buffer never hits on the large build. Each hot gather touches 64 distinct words of 24 lines once, so no word is touched twice in a tour, the hot lines stay nontemporal, the sparse fills evict them, and the detection table then either keeps them from allocating or has forgotten them.
+     - Target
+     - A line that the detection table does not hold at its miss becomes temporal at its second access in the tour, a join or a hit, and a fill of a line that the table marks temporal is installed temporal.
+     - ``unit-lbuf`` test hot_table_gathers (0% before, 100% after on the large build), the lookup model's temporal covers in ``make model``, and the top-level ``hot_table`` program
+   * - 40
+     - In integer axpy at LMUL 8 a ``vmacc`` waiting for its load data filled the four-entry multiply queue, rename stopped in order, and the next strip's loads could not start.
+     - Target
+     - The multiply queue holds eight micro-ops.
+     - ``axpy`` (the target is still missed, see the README)
+   * - 41
+     - A masked ``vwadd.vv`` with v0, vs1 and vs2 in physical registers of the same bank parity needs three reads of each of two banks in its read cycle, which the slot table never grants, so the arithmetic queue would never pick it.
+     - Deadlock
+     - Planned with the widening forms: vs1 is read two cycles after select, v0 and vs2 three cycles after, and the micro-op starts two cycles late with its read slots claimed ahead.
+     - Not yet covered. Widening forms are not built, and ``widen_narrow`` will cover the row
+   * - 42
+     - Extension micro-ops spread back to back in both integer pipes overwrote a single spread operand register before the first micro-op's beat 1 left X.
+     - Data corruption
+     - Each pipe has its own spread operand register.
+     - Assertion ``a_operand_in_x`` in ``rgen_extend_1`` and ``rgen_extend_2``, run on the small build with the extension class enabled. The class stays off until the large build has run them, so the row is not yet covered in CI

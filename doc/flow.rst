@@ -298,6 +298,8 @@ repeated. A later draw only appends rows and skips lines already in the
 table. The first draw is 30 rows with seed 1. Two rows (``M011`` and
 ``M029``) left the table when their lines were gone, and a second draw of two
 rows with seed 2 (``M031`` and ``M032``) was committed before its first run.
+A third row, ``M012``, left the table when the address generation was
+rewritten for segment accesses, so the table holds 29 rows.
 
 .. list-table::
    :header-rows: 1
