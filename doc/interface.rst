@@ -524,9 +524,17 @@ The trace port reports every allocation, hit and eviction of the line buffer, on
 
 The events of one cycle always concern distinct lines, so a testbench may take the slots in any order. Per line, events come in the order they happen. No event is dropped, and the trace never stalls the unit.
 
-A tour of a line runs from its allocation to its eviction. An indexed load or a store that hits a held line sets the touch bits of the words it reads or writes (a word is written when any of its byte strobes is set), and sets the temporal bit when one of those bits was already set. An allocation carries the touch bits and temporal bit gathered by the requests that joined its read. The eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS.
+A tour of a line runs from its allocation to its eviction. Its accesses are the indexed load whose miss read the line, every indexed load that joined that read, and every indexed load or store that hits the held line. An access sets the touch bits of the words it reads or writes (a word is written when any of its byte strobes is set). The temporal bit is set:
 
-A held line loses its temporal bit, with no trace event, after twice as many aging steps as the buffer has lines (64 on the large build, 16 on the small one) without being hit itself. An aging step is an indexed load that misses every line and every open MSHR and whose line is among the last 32 distinct lines evicted by a fill. Its eviction event, or its next hit unless that hit sets the bit again, shows the bit clear. A hit or its own allocation starts the count again.
+- at allocation, when the detection table marked the line temporal at its miss;
+- by an access that touches a word already touched in the tour;
+- by any second access in the tour, when the detection table did not hold the line at its miss.
+
+The detection table holds the last 32 distinct lines evicted by a fill, each with its temporal bit at that eviction. A miss sees an eviction from the second cycle after it. An indexed load that misses a line the table marks nontemporal is answered without allocating.
+
+An allocation carries the touch bits and temporal bit of the accesses up to the fill. The eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS.
+
+A held line loses its temporal bit, with no trace event, after twice as many aging steps as the buffer has lines (64 on the large build, 16 on the small one) without being hit itself. An aging step is an indexed load that misses every line and every open MSHR and whose line the detection table holds. Its eviction event, or its next hit unless that hit sets the bit again, shows the bit clear. A hit or its own allocation starts the count again.
 
 The trace counts agree with the counters: allocation events equal ``CNT_ALLOCATIONS``, eviction events ``CNT_EVICTIONS``, and hit events ``CNT_HITS``, over any interval that starts and ends with the unit idle.
 

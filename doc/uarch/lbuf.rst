@@ -5,6 +5,11 @@ The line buffer (``kok_lbuf``) sits between the load-store unit and the AXI4 mas
 
 The reuse tracking follows the effective-address scheme of *Utilizing Reuse Information in Data Cache Management* (Rivers, Tam, Tyson, Davidson and Farrens, section 4.5.1). Every line has a 16-bit touch bitmap, one bit per 32-bit word, and a temporal bit. A hit by a load or a store sets the bits of the words it reads or writes, and sets the temporal bit when one of them was already set. When a fill evicts a line, the line address and its temporal bit go into a 32-entry detection table.
 
+We add two rules that the paper does not need, because our buffer holds far fewer lines than its cache (see Temporal bit):
+
+- A fill of a line that the detection table marks temporal installs the line temporal.
+- A line that the detection table did not hold when it missed is fresh. A fresh line becomes temporal at its second access in the tour, a join of its read or a hit, whichever words it touches.
+
 .. list-table:: Sizes
    :header-rows: 1
 
@@ -94,7 +99,7 @@ Requests never wait for a victim line, since the line is chosen when the fill re
 MSHRs and fills
 ---------------
 
-The MSHR index is the AXI read ID, so at most one read per ID is outstanding by construction. An MSHR records the line, the tags of its waiting requests as a linked list (one next pointer per load tag), the union of their touch bitmaps, a temporal bit set when two of them touched the same word, and whether its fill may allocate a line. Only indexed requests open an MSHR for joins, and only an indexed request whose line the detection table does not mark nontemporal may allocate.
+The MSHR index is the AXI read ID, so at most one read per ID is outstanding by construction. An MSHR records the line, the tags of its waiting requests as a linked list (one next pointer per load tag), the union of their touch bitmaps, a temporal bit, a fresh bit, and whether its fill may allocate a line. Only indexed requests open an MSHR for joins, and only an indexed request whose line the detection table does not mark nontemporal may allocate. The miss sets the temporal bit to the table's bit for the line, and clear when the table does not hold the line, in which case it also sets the fresh bit. A join sets the temporal bit when it touches a word already touched, or when the MSHR is fresh. The fill installs the line with the MSHR's touch bitmap, temporal bit and fresh bit, so a join counts as the hit it would have been had the line been allocated at the miss.
 
 R beats are registered and then written into per-beat fill RAMs at the MSHR index, so beats of different IDs can interleave. The last beat puts the ID into a completion queue with one entry per ID, which never fills, so ``rready`` is never low outside reset. The delivery engine pops one completed MSHR at a time. It closes the MSHR to joins, reads its fill data, and then walks the list, sending one response per cycle. A popped MSHR that may allocate installs its line in the first cycle that has a usable victim and a free line RAM write port. Responses do not wait for the install. The MSHR is freed once its last response and its install are done, and the next one is popped in the same cycle, so single-request fills stream at one per cycle.
 
@@ -150,10 +155,25 @@ Ordering
 
 A read and a write of the same line are therefore never outstanding on AXI together, and a request that joins an MSHR always gets data newer than every store acknowledged before it was accepted.
 
+Temporal bit
+------------
+
+The paper's cache keeps a line for many accesses, so a word used twice is seen twice within one tour. Our buffer of 32 lines does not. Take the hot-table case of the requirements, a gather of a 1.5 KB table (24 lines) that touches each of 64 words once, next to a gather of 64 new sparse lines, repeated. Every hot gather misses all 24 lines and joins their reads, and no word is touched twice. With the paper's rule alone the hot lines are nontemporal, the sparse fills evict them as the least recently used nontemporal lines, and the table records them nontemporal. The next hot gather is then either not allocated (the table still holds the line) or allocated as new (64 sparse evictions have pushed it out of the table). The hot table never hits. The top-level ``hot_table`` program measured 0.2% on the large build.
+
+A line that misses without a record in the table has no history to judge it by, so we take the evidence of its current tour. A second access of the line within the tour is reuse, whether it touches the same word or not, and the line becomes temporal. Joins count as accesses, because the line is allocated at the fill, not at the miss as in the paper. In the case above, every hot line has two or more requests per gather and is installed temporal by its first fill, while a sparse line has one request and stays nontemporal. The sparse fills then replace one another in the eight nontemporal lines, and the hot lines hit from the second gather on.
+
+A line that the table holds was judged by its last tour, and the paper's rules apply to it. The table's nontemporal bit keeps the line from allocating, and its temporal bit installs the line temporal. Without the second rule, a temporal line evicted by aging or by a burst of temporal lines came back nontemporal, was evicted by the next sparse fill before its words were touched again, and then stayed out of the buffer until the table forgot it.
+
+Note that a fresh line touched by two requests of one stream, such as a gather of consecutive elements, is also made temporal although the stream never returns. Such lines leave the temporal set only by aging, which needs misses of recently evicted lines, so a hot table competes with them as with an older table (see below).
+
 Victim choice and aging
 -----------------------
 
-Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. A second choice is picked the same way with the previous first choice masked out. In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
+Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. The second choice is the next line in the same order: the second lowest invalid line, or the second least recently used line of the first choice's class, or the first line of the next class. An age matrix gives both at once, since a line is the least recently used of a set when no other member is older, and the second when exactly one is.
+
+The second choice must not be derived from the previous first choice. A fill taken in this cycle is not yet in the registered state, so the next cycle's first choice is usually the line it has just taken. With the previous first choice masked out, the second choice was then that same line after a fill on the second choice, and a stream of fills installed only two lines in three cycles. That held the large build's random gather at 0.655 elements per cycle. With the second line in order, a stream of fills installs one line per cycle on its second choice.
+
+In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
 
 Pins last from the lookup to the read stage of a hit and from the store stage to the merge stage of a store, so at most three lines are pinned at once. A fill can therefore find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle, and then it is delivered without allocating (the ``all_pinned`` event). That window is two cycles long, and no fill reaches it in the unit tests, because an invalidation of every line also stops every outstanding MSHR from allocating.
 

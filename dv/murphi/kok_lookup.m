@@ -38,6 +38,14 @@ type
     valid: boolean;
     line: line_t;
     data: words_t;
+    temporal: boolean;
+    fresh: boolean;            -- allocated with no record in the detection table
+    touch: mask_t;
+  end;
+
+  detect_rec: record
+    known: boolean;            -- evicted before, with its temporal bit then
+    temporal: boolean;
   end;
 
   mshr_state_t: enum { M_FREE, M_SENT, M_DONE, M_DELIVER };
@@ -47,6 +55,9 @@ type
     allocate: boolean;
     joinable: boolean;
     installed: boolean;
+    temporal: boolean;
+    fresh: boolean;
+    touch: mask_t;
     waiters: array [op_t] of boolean;
     data: words_t;
   end;
@@ -67,6 +78,7 @@ var
 
   memory: array [line_t] of words_t;
   slots: array [slot_t] of slot_rec;
+  detect: array [line_t] of detect_rec;
   lru: slot_t;                 -- the older of the two lines
   victim_first: slot_pick_t;   -- chosen a cycle ahead from registered state
   victim_second: slot_pick_t;
@@ -203,7 +215,9 @@ end;
 
 -- Victim candidates: lines not pinned by a hit read or a store update.
 -- The first choice is the lowest invalid line, else the least recently
--- used one. The second is any other candidate.
+-- used line whose temporal bit is clear, else the least recently used one.
+-- The second is any other candidate, which at two lines is the next one in
+-- the same order.
 function candidate(s: slot_t): boolean;
 begin
   return !(read_valid & read_slot = s) & !(update_valid & update_slot = s);
@@ -213,6 +227,10 @@ function first_choice(): slot_pick_t;
 begin
   for s: slot_t do
     if candidate(s) & !slots[s].valid then return s; endif;
+  endfor;
+  if candidate(lru) & !slots[lru].temporal then return lru; endif;
+  for s: slot_t do
+    if candidate(s) & !slots[s].temporal then return s; endif;
   endfor;
   if candidate(lru) then return lru; endif;
   for s: slot_t do
@@ -227,6 +245,21 @@ begin
     if candidate(s) & s != first then return s; endif;
   endfor;
   return SLOTS;
+end;
+
+-- An access sets the touch bits of its words. It makes the line temporal
+-- when it touches a word already touched, or when the line had no record in
+-- the detection table at its miss, since any second access is then reuse.
+procedure touch_slot(s: slot_t; mask: mask_t);
+begin
+  if slots[s].fresh | overlaps(slots[s].touch, mask) then slots[s].temporal := true; endif;
+  for w: word_t do slots[s].touch[w] := slots[s].touch[w] | mask[w]; endfor;
+end;
+
+procedure touch_mshr(m: mshr_t; mask: mask_t);
+begin
+  if mshrs[m].fresh | overlaps(mshrs[m].touch, mask) then mshrs[m].temporal := true; endif;
+  for w: word_t do mshrs[m].touch[w] := mshrs[m].touch[w] | mask[w]; endfor;
 end;
 
 function next_load(): op_count_t;
@@ -442,12 +475,26 @@ begin
   -- UPDATE LINES
   first := first_choice();
   second := second_choice(first);
-  if look_go & hit_slot < SLOTS then lru := (hit_slot + 1) % SLOTS; endif;
+  if look_go & hit_slot < SLOTS then
+    lru := (hit_slot + 1) % SLOTS;
+    touch_slot(hit_slot, program[look_op].mask);
+  endif;
+  if store_hit < SLOTS then touch_slot(store_hit, program[store_op].mask); endif;
   if install < SLOTS then
+    -- victim order cover, added at three memory lines
+    cover "a fill installs a temporal line" mshrs[delivering].temporal;
+    -- the evicted line's temporal bit goes into the detection table
+    if slots[install].valid then
+      detect[slots[install].line].known := true;
+      detect[slots[install].line].temporal := slots[install].temporal;
+    endif;
     lru := (install + 1) % SLOTS;
     slots[install].valid := true;
     slots[install].line := mshrs[delivering].line;
     slots[install].data := mshrs[delivering].data;
+    slots[install].temporal := mshrs[delivering].temporal;
+    slots[install].fresh := mshrs[delivering].fresh;
+    slots[install].touch := mshrs[delivering].touch;
   endif;
   if update_valid then
     assert slots[update_slot].valid & slots[update_slot].line = program[update_op].line
@@ -467,6 +514,7 @@ begin
     mshrs[delivering].waiters[waiter] := false;
   endif;
   if delivering < MSHRS then
+    cover "a fill of a nontemporal line does not allocate" !mshrs[delivering].allocate;
     if install < SLOTS | no_allocate then mshrs[delivering].installed := true; endif;
     if lowest_waiter(delivering) = OPS
        & (!mshrs[delivering].allocate | mshrs[delivering].installed) then
@@ -512,13 +560,25 @@ begin
       read_slot := hit_slot;
     elsif join_id < MSHRS then
       mshrs[join_id].waiters[look_op] := true;
+      touch_mshr(join_id, program[look_op].mask);
     else
+      -- A line that the detection table marks nontemporal does not
+      -- allocate, and one that it marks temporal is installed temporal.
       m := new_id;
+      line := program[look_op].line;
       mshrs[m].state := M_SENT;
-      mshrs[m].line := program[look_op].line;
-      mshrs[m].allocate := true;
+      mshrs[m].line := line;
       mshrs[m].joinable := true;
       mshrs[m].installed := false;
+      mshrs[m].fresh := !detect[line].known;
+      if detect[line].known then
+        mshrs[m].allocate := detect[line].temporal;
+        mshrs[m].temporal := detect[line].temporal;
+      else
+        mshrs[m].allocate := true;
+        mshrs[m].temporal := false;
+      endif;
+      mshrs[m].touch := program[look_op].mask;
       for i: op_t do mshrs[m].waiters[i] := i = look_op; endfor;
     endif;
     if look_replay then undefine waits[look_slot]; waits[look_slot].valid := false; endif;
@@ -612,6 +672,21 @@ begin
 end;
 endruleset;
 
+-- HISTORY
+-- Before the program starts, the detection table may hold the line of the
+-- first operation from earlier traffic, temporal or not. That is enough for
+-- a fill to pass over a temporal line with three memory lines and three
+-- operations.
+ruleset t: boolean do
+rule "earlier eviction"
+  !detect[program[0].line].known & (forall i: op_t do op_state[i] = O_IDLE endforall)
+==>
+begin
+  detect[program[0].line].known := true;
+  detect[program[0].line].temporal := t;
+end;
+endruleset;
+
 -- START
 -- Every program of OPS loads and stores over the lines and word masks.
 -- Mask choice 1 is word 0, 2 is word 1 and 3 is both words.
@@ -645,6 +720,10 @@ begin
   for s: slot_t do
     undefine slots[s];
     slots[s].valid := false;
+  endfor;
+  for l: line_t do
+    undefine detect[l];
+    detect[l].known := false;
   endfor;
   lru := 0;
   victim_first := 0;

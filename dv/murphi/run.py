@@ -8,13 +8,23 @@ HERE = pathlib.Path(__file__).resolve().parent
 BUILD = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/model").resolve()
 TIMEOUT = 300
 
-# Each check runs one model source with some of its constants changed. The
-# lookup pipeline with one buffer line is the smallest size at which a fill
-# must evict a line that a hit or a store update is using.
+# Each check runs one model source with some of its constants changed and
+# some text added. The lookup pipeline with one buffer line is the smallest
+# size at which a fill must evict a line that a hit or a store update is
+# using. With three memory lines a fill must choose between two held lines,
+# which is where the temporal bit orders victims, so only that size can
+# cover it. Rumur fails a cover that is never hit.
+PASS_OVER_COVER = (
+    "    -- victim order cover, added at three memory lines\n",
+    "    cover \"a fill passes over a temporal least recently used line\"\n"
+    "      install != lru & slots[install].valid & slots[lru].valid & slots[lru].temporal;\n",
+)
+
 MODELS = {
-    "kok_messages": ("kok_messages", {}),
-    "kok_lookup": ("kok_lookup", {}),
-    "kok_lookup_one_line": ("kok_lookup", {"SLOTS": "1"}),
+    "kok_messages": ("kok_messages", {}, []),
+    "kok_lookup": ("kok_lookup", {}, []),
+    "kok_lookup_one_line": ("kok_lookup", {"SLOTS": "1"}, []),
+    "kok_lookup_three_lines": ("kok_lookup", {"LINES": "3"}, [PASS_OVER_COVER]),
 }
 
 # Deliberate test bugs: each is applied to a copy of its model and must make the check fail.
@@ -76,13 +86,17 @@ def check(name, text):
 
 
 def source(model):
-    """The model's text with its constants changed as MODELS lists them."""
-    name, constants = MODELS[model]
+    """The model's text with its constants changed and text added as MODELS lists them."""
+    name, constants, additions = MODELS[model]
     text = (HERE / f"{name}.m").read_text()
     for constant, value in constants.items():
         text, count = re.subn(rf"^(\s*{constant}:\s*)\d+;", rf"\g<1>{value};", text, flags=re.M)
         if count != 1:
             raise SystemExit(f"{model}: constant {constant} is not declared once in {name}.m")
+    for marker, addition in additions:
+        if text.count(marker) != 1:
+            raise SystemExit(f"{model}: marker {marker.strip()} is not found once in {name}.m")
+        text = text.replace(marker, marker + addition)
     return text
 
 

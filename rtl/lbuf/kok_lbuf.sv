@@ -149,6 +149,7 @@ module kok_lbuf
   logic                    deliver_indexed;
   logic  [ LINE_WORDS-1:0] deliver_touch;
   logic                    deliver_temporal;
+  logic                    deliver_fresh;
   logic  [ LOAD_TAG_W-1:0] deliver_tail;
   logic  [ LOAD_TAG_W-1:0] walk_next;
   logic                    write_ready;
@@ -500,6 +501,7 @@ module kok_lbuf
       .fill_line         (deliver_line),
       .fill_touch        (deliver_touch),
       .fill_temporal     (deliver_temporal),
+      .fill_fresh        (deliver_fresh),
       .fill_present      (fill_present),
       .victim_ok         (victim_ok),
       .victim_none       (victim_none),
@@ -566,6 +568,8 @@ module kok_lbuf
       .alloc_tag       (look.tag),
       .alloc_indexed   (look.indexed),
       .alloc_fill      (look.indexed && !nontemporal),
+      .alloc_temporal  (recently_evicted && !nontemporal),
+      .alloc_fresh     (!recently_evicted),
       .alloc_touch     (look.touch),
       .join_valid      (join_valid),
       .join_tag        (look.tag),
@@ -592,6 +596,7 @@ module kok_lbuf
       .deliver_indexed (deliver_indexed),
       .deliver_touch   (deliver_touch),
       .deliver_temporal(deliver_temporal),
+      .deliver_fresh   (deliver_fresh),
       .deliver_tail    (deliver_tail),
       .walk_tag        (deliver_tag),
       .walk_next       (walk_next),

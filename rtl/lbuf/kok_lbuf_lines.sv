@@ -40,6 +40,7 @@ module kok_lbuf_lines
     input  logic [LINE_ADDR_W-1:0] fill_line,
     input  logic [ LINE_WORDS-1:0] fill_touch,
     input  logic                   fill_temporal,
+    input  logic                   fill_fresh,
     output logic                   fill_present,   // line already held
     output logic                   victim_ok,
     output logic                   victim_none,    // every line pinned or being dropped
@@ -72,6 +73,7 @@ module kok_lbuf_lines
   logic [BUFFER_LINES-1:0] valid;
   logic [BUFFER_LINES-1:0] doomed;  // invalidated, dropped once unpinned
   logic [BUFFER_LINES-1:0] temporal;
+  logic [BUFFER_LINES-1:0] fresh;  // allocated with no record in the detection table
   logic [LINE_ADDR_W-1:0] tag[BUFFER_LINES];
   logic [LINE_WORDS-1:0] touch[BUFFER_LINES];
   logic [PIN_W-1:0] pin[BUFFER_LINES];
@@ -126,40 +128,58 @@ module kok_lbuf_lines
   assign load_hit = |load_match;
   assign load_idx = encode(load_match);
   assign load_touch_new = touch[load_idx] | load_touch;
-  assign load_temporal_new = temporal[load_idx] || ((touch[load_idx] & load_touch) != '0);
+  assign load_temporal_new = temporal[load_idx] || fresh[load_idx]
+      || ((touch[load_idx] & load_touch) != '0);
   assign store_hit = |store_match;
   assign store_idx = encode(store_match);
   assign store_touch_new = touch[store_idx] | store_touch;
-  assign store_temporal_new = temporal[store_idx] || ((touch[store_idx] & store_touch) != '0);
+  assign store_temporal_new = temporal[store_idx] || fresh[store_idx]
+      || ((touch[store_idx] & store_touch) != '0);
   assign fill_present = |fill_match;
 
   // VICTIM PRESELECTION
   // Picks come from registered state only. The fill checks them against the
   // lines that the lookups hit in its own cycle instead of waiting for pins.
+  // The second choice is the next line in the same order, not the best line
+  // other than the last first choice, because a fill taken in this cycle is
+  // not yet in the state and is usually the first choice again. Each fill of
+  // a stream then takes the second choice.
   mask_t candidate;
+  mask_t free;
   mask_t free_first;
   mask_t free_second;
   logic [PICKS-1:0][BUFFER_LINES-1:0] pick_mask;
   logic [PICKS-1:0][BUFFER_LINES-1:0] pick_onehot;
+  mask_t nontemporal_first;
+  mask_t nontemporal_second;
+  mask_t temporal_first;
+  mask_t temporal_second;
   mask_t first_next;
   mask_t second_next;
 
   assign candidate = ~doomed & unpinned;
-  assign free_first = candidate & ~valid;
-  assign free_second = free_first & ~first_q;
+  assign free = candidate & ~valid;
+  assign free_first = lowest(free);
+  assign free_second = lowest(free & ~free_first);
   assign pick_mask[0] = candidate & valid & ~temporal;
-  assign pick_mask[1] = candidate & valid;
-  assign pick_mask[2] = pick_mask[0] & ~first_q;
-  assign pick_mask[3] = pick_mask[1] & ~first_q;
+  assign pick_mask[1] = candidate & valid & ~temporal;
+  assign pick_mask[2] = candidate & valid & temporal;
+  assign pick_mask[3] = candidate & valid & temporal;
+  assign nontemporal_first = pick_onehot[0];
+  assign nontemporal_second = pick_onehot[1];
+  assign temporal_first = pick_onehot[2];
+  assign temporal_second = pick_onehot[3];
 
   always_comb begin
-    if (free_first != '0) first_next = lowest(free_first);
-    else if (pick_mask[0] != '0) first_next = pick_onehot[0];
-    else first_next = pick_onehot[1];
+    if (free != '0) first_next = free_first;
+    else if (nontemporal_first != '0) first_next = nontemporal_first;
+    else first_next = temporal_first;
 
-    if (free_second != '0) second_next = lowest(free_second);
-    else if (pick_mask[2] != '0) second_next = pick_onehot[2];
-    else second_next = pick_onehot[3];
+    if (free_second != '0) second_next = free_second;
+    else if (free != '0) second_next = (nontemporal_first != '0) ? nontemporal_first : temporal_first;
+    else if (nontemporal_second != '0) second_next = nontemporal_second;
+    else if (nontemporal_first != '0) second_next = temporal_first;
+    else second_next = temporal_second;
   end
 
   always_ff @(posedge clk) begin
@@ -228,6 +248,7 @@ module kok_lbuf_lines
       valid       <= '0;
       doomed      <= '0;
       temporal    <= '0;
+      fresh       <= '0;
       last_fill_q <= 1'b0;
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i]   <= '0;
@@ -271,6 +292,7 @@ module kok_lbuf_lines
         doomed[victim_idx]   <= 1'b0;
         touch[victim_idx]    <= fill_touch;
         temporal[victim_idx] <= fill_temporal;
+        fresh[victim_idx]    <= fill_fresh;
         age[victim_idx]      <= '0;
       end
     end
@@ -285,9 +307,10 @@ module kok_lbuf_lines
 
   // RECENCY
   kok_lbuf_lru #(
-      .ENTRIES(BUFFER_LINES),
-      .TOUCHES(3),
-      .PICKS  (PICKS)
+      .ENTRIES    (BUFFER_LINES),
+      .TOUCHES    (3),
+      .PICKS      (PICKS),
+      .PICK_SECOND(4'b1010)
   ) u_lru (
       .clk        (clk),
       .rst        (rst),

@@ -21,6 +21,8 @@ module kok_lbuf_mshr
     input  logic [ LOAD_TAG_W-1:0] alloc_tag,
     input  logic                   alloc_indexed,
     input  logic                   alloc_fill,     // allocates a line when it returns
+    input  logic                   alloc_temporal, // detection table marks the line temporal
+    input  logic                   alloc_fresh,    // detection table does not hold the line
     input  logic [ LINE_WORDS-1:0] alloc_touch,
     input  logic                   join_valid,
     input  logic [ LOAD_TAG_W-1:0] join_tag,
@@ -53,6 +55,7 @@ module kok_lbuf_mshr
     output logic                   deliver_indexed,
     output logic [ LINE_WORDS-1:0] deliver_touch,
     output logic                   deliver_temporal,
+    output logic                   deliver_fresh,
     output logic [ LOAD_TAG_W-1:0] deliver_tail,
     input  logic [ LOAD_TAG_W-1:0] walk_tag,
     output logic [ LOAD_TAG_W-1:0] walk_next,
@@ -77,6 +80,7 @@ module kok_lbuf_mshr
   logic [READ_IDS-1:0] indexed;
   logic [READ_IDS-1:0] error;
   logic [READ_IDS-1:0] temporal;
+  logic [READ_IDS-1:0] fresh;  // no recent tour, so any second request is reuse
   logic [LINE_ADDR_W-1:0] line[READ_IDS];
   logic [LINE_WORDS-1:0] touch[READ_IDS];
   logic [BEAT_W-1:0] beat[READ_IDS];
@@ -181,7 +185,7 @@ module kok_lbuf_mshr
       next[tail[join_id]] <= join_tag;
       tail[join_id]       <= join_tag;
       touch[join_id]      <= touch[join_id] | join_touch;
-      if ((touch[join_id] & join_touch) != '0) temporal[join_id] <= 1'b1;
+      if (fresh[join_id] || (touch[join_id] & join_touch) != '0) temporal[join_id] <= 1'b1;
     end
 
     // allocation never meets a beat or a join of the same entry
@@ -193,7 +197,8 @@ module kok_lbuf_mshr
       head[free_id]     <= alloc_tag;
       tail[free_id]     <= alloc_tag;
       touch[free_id]    <= alloc_touch;
-      temporal[free_id] <= 1'b0;
+      temporal[free_id] <= alloc_temporal;
+      fresh[free_id]    <= alloc_fresh;
     end
   end
 
@@ -273,6 +278,7 @@ module kok_lbuf_mshr
   assign deliver_indexed = indexed[deliver_id];
   assign deliver_touch = touch[deliver_id];
   assign deliver_temporal = temporal[deliver_id];
+  assign deliver_fresh = fresh[deliver_id];
   assign deliver_tail = tail[deliver_id];
   assign walk_next = next[walk_tag];
 

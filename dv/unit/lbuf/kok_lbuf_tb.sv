@@ -257,6 +257,7 @@ module kok_lbuf_tb;
   // hot table gathered alongside a sparse gather, in turns of hot_run
   // requests of each
   logic hot_mode;
+  logic hot_fixed;  // each hot turn touches the same elements once, as one gather does
   int unsigned hot_run;
   int unsigned hot_table_lines;
   int unsigned sparse_lines;
@@ -329,7 +330,15 @@ module kok_lbuf_tb;
       ld.indexed = 1'b1;
       // one 64-bit element per request
       ld.touch = touch_t'(2'b11) << (2 * pick(LINE_WORDS / 2));
-      if (hot) begin
+      if (hot && hot_fixed) begin
+        int unsigned element;
+        // the scrambled element order of the top-level hot_table program
+        if (BUFFER_LINES == 32) element = ((hot_next % hot_run) * 73 + 13) % 192;
+        else element = ((hot_next % hot_run) * 29 + 5) % 48;
+        ld.line  = pool_base + line_t'(element / 8);
+        ld.touch = touch_t'(2'b11) << (2 * (element % 8));
+        hot_next++;
+      end else if (hot) begin
         ld.line = pool_base + line_t'(hot_next % hot_table_lines);
         hot_next++;
       end else begin
@@ -718,6 +727,7 @@ module kok_lbuf_tb;
     touch_words = 2;
     narrow_stores = 1'b0;
     hot_mode = 1'b0;
+    hot_fixed = 1'b0;
     hot_run = 1;
     pool_base = line_t'({$urandom(), $urandom()}) & ~line_t'(16'hffff);
     u_mem.latency_min = 4;
@@ -1021,6 +1031,16 @@ module kok_lbuf_tb;
     start_test();
     hot_run = 4 * BUFFER_LINES;
     hot_table("hot_table_runs", errors_before);
+
+    // Whole gathers as the top-level program issues them: each hot turn
+    // touches 64 distinct elements (16 on the small build) of the table once,
+    // so no word is used twice in a turn, and each sparse turn reads 64 new
+    // lines (16), twice the buffer.
+    errors_before = errors;
+    start_test();
+    hot_fixed = 1'b1;
+    hot_run = 2 * BUFFER_LINES;
+    hot_table("hot_table_gathers", errors_before);
 
     // A hit in the cycle its line is invalidated pins the line, so the line
     // is still valid when the next load looks it up and must miss.
