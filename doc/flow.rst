@@ -183,14 +183,24 @@ ready waiting requests. The program is three loads or stores over two memory
 lines of two words, in every combination, with two MSHRs, two wait buffer
 entries and two outstanding writes. Loads are offered only once every older
 overlapping store is acknowledged, and stores once every older load is
-accepted, as the load-store unit does. The victim is chosen a cycle ahead
-among lines that no hit read or store update pins: the lowest invalid line,
-else the least recently used one, with the other candidate as second choice.
+accepted, as the load-store unit does. Lines carry touch bits and temporal
+bits, MSHRs carry them for their joins, and the detection table holds the
+temporal bit of every evicted line. A miss of a line that the table marks
+nontemporal does not allocate, and before the program starts the table may
+hold the first operation's line either way. The victim is chosen a cycle
+ahead among lines that no hit read or store update pins: the lowest invalid
+line, else the least recently used line whose temporal bit is clear, else
+the least recently used one, with the other candidate as second choice.
 
-It runs at two buffer sizes. With two buffer lines and two memory lines a
-fill never has to evict a held line, so ``kok_lookup_one_line`` runs the
-same model with one buffer line, where the victim compares decide every
-install. The properties are:
+It runs at three sizes. With two buffer lines and two memory lines a fill
+never has to evict a held line, so ``kok_lookup_one_line`` runs the same
+model with one buffer line, where the victim compares decide every install,
+and ``kok_lookup_three_lines`` runs it with three memory lines, where a fill
+chooses between two held lines by their temporal bits. Covers require that
+a fill installs a temporal line, that a fill of a nontemporal line does not
+allocate, and at three memory lines that a fill passes over a temporal least
+recently used line. Rumur fails a cover that is never hit. The properties
+are:
 
 - every load returns exactly the program-order value of each word it reads
 - a hit read finds its line still held, and a store update finds its line
@@ -202,11 +212,11 @@ install. The properties are:
 - every operation can still complete from every reachable state
 
 The model leaves out the skid registers, invalidation and error responses
-(both are in ``kok_messages``), the detection table and temporal bits
-(every fill may allocate, and recency alone orders victims), touch bitmaps,
-the trace port, bypass loads, multi-beat fills and the AR and AW queues. A B
-response arrives at most every other cycle. The second victim choice is
-never needed at either size. Reaching it takes three memory lines and four
+(both are in ``kok_messages``), the detection table's capacity and its
+one-cycle record delay, aging, store hits in the recency order, the trace
+port, bypass loads, multi-beat fills and the AR and AW queues. A B response
+arrives at most every other cycle. The second victim choice is never needed
+at any of the three sizes. Reaching it takes three memory lines and four
 operations, which gave 2.8 million states and did not finish the liveness
 check within the limit. The liveness property asks only that completion stay
 reachable, so starvation under an unfair order of inputs is not checked.
