@@ -328,6 +328,8 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
      - Indexed 64-bit gathers alternating between a hot table (24 lines large, 6 small) and a sparse region touched once per pass (1,024 lines large, 256 small), four passes at 40-cycle latency. It measures the hit rate of the hot-table requests from the second pass on.
    * - ``hot_table_runs``
      - The ``hot_table`` traffic in turns of 4 × ``BUFFER_LINES`` hot requests and as many sparse requests, as when whole gathers of each kind alternate, so that the sparse allocations between two turns of the hot table are twice the aging limit.
+   * - ``hot_table_gathers``
+     - The ``hot_table`` measurement in whole gathers as the top-level ``hot_table`` program issues them. Each hot turn touches the same 64 elements of the table once (16 on the small build), in a scrambled order, so no word is touched twice in a turn, and each sparse turn reads twice the buffer in new lines.
    * - ``inval_race``
      - A hit in the cycle its line is invalidated, then a load of the line whose lookup finds it still pinned and valid (20 rounds). The second load must miss and see the new memory contents.
    * - ``random``
