@@ -62,10 +62,12 @@ PLANTED = [
      "    look_wait_write := write_pending(line);",
      "    look_wait_write := false;",
      "read returned while a write of its line awaits B"),
+    # A join of a popped MSHR meets the entry freed in the same cycle, and
+    # its touch update reads the freed fields before any invariant is checked.
     ("kok_lookup", "join-after-pop",
      "    mshrs[completed[0]].joinable := false;\n",
      "",
-     "a load waits in one place only"),
+     "read of undefined value in mshrs[m].fresh"),
 ]
 
 
