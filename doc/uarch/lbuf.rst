@@ -160,7 +160,7 @@ Temporal bit
 
 The paper's cache keeps a line for many accesses, so a word used twice is seen twice within one tour. Our buffer of 32 lines does not. Take the hot-table case of the requirements, a gather of a 1.5 KB table (24 lines) that touches each of 64 words once, next to a gather of 64 new sparse lines, repeated. Every hot gather misses all 24 lines and joins their reads, and no word is touched twice. With the paper's rule alone the hot lines are nontemporal, the sparse fills evict them as the least recently used nontemporal lines, and the table records them nontemporal. The next hot gather is then either not allocated (the table still holds the line) or allocated as new (64 sparse evictions have pushed it out of the table). The hot table never hits. The top-level ``hot_table`` program measured 0.2% on the large build.
 
-A line that misses without a record in the table has no history to judge it by, so we take the evidence of its current tour. A second access of the line within the tour is reuse, whether it touches the same word or not, and the line becomes temporal. Joins count as accesses, because the line is allocated at the fill, not at the miss as in the paper. In the case above, every hot line has two or more requests per gather and is installed temporal by its first fill, while a sparse line has one request and stays nontemporal. The sparse fills then replace one another in the eight nontemporal lines, and the hot lines hit from the second gather on.
+A line that misses without a record in the table has no history to judge it by, so we take the evidence of its current tour. A second access of the line within the tour is reuse, whether it touches the same word or not, and the line becomes temporal. Joins count as accesses, because the line is allocated at the fill, not at the miss as in the paper. In the case above, every hot line has two or more requests per gather and is installed temporal by its first fill, while a sparse line has one request and stays nontemporal. The sparse fills then replace one another in the eight nontemporal lines, and the hot lines hit from the second gather on in the unit test ``hot_table_gathers``.
 
 A line that the table holds was judged by its last tour, and the paper's rules apply to it. The table's nontemporal bit keeps the line from allocating, and its temporal bit installs the line temporal. Without the second rule, a temporal line evicted by aging or by a burst of temporal lines came back nontemporal, was evicted by the next sparse fill before its words were touched again, and then stayed out of the buffer until the table forgot it.
 
@@ -171,7 +171,7 @@ Victim choice and aging
 
 Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. The second choice is the next line in the same order: the second lowest invalid line, or the second least recently used line of the first choice's class, or the first line of the next class. An age matrix gives both at once, since a line is the least recently used of a set when no other member is older, and the second when exactly one is.
 
-The second choice must not be derived from the previous first choice. A fill taken in this cycle is not yet in the registered state, so the next cycle's first choice is usually the line it has just taken. With the previous first choice masked out, the second choice was then that same line after a fill on the second choice, and a stream of fills installed only two lines in three cycles. That held the large build's random gather at 0.655 elements per cycle. With the second line in order, a stream of fills installs one line per cycle on its second choice.
+The second choice must not be derived from the previous first choice. A fill taken in this cycle is not yet in the registered state, so the next cycle's first choice is usually the line it has just taken. With the previous first choice masked out, the second choice was then that same line after a fill on the second choice, and a stream of fills installed only two lines in three cycles. With the second line in order, a stream of fills installs one line per cycle on its second choice. The large build's random gather figure (0.655 elements per cycle before) has not been measured again.
 
 In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
 
@@ -350,7 +350,7 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
 Results
 -------
 
-Both builds pass all 19 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
+The small build passes all 20 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The large build passes 19 and fails ``hot_table_aged``, which is listed as a known issue. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
 
 .. list-table::
    :header-rows: 1
@@ -358,25 +358,30 @@ Both builds pass all 19 tests of ``make unit-lbuf`` with seed 1, with every boun
    * - Build
      - ``hot_table``
      - ``hot_table_runs``
+     - ``hot_table_gathers``
      - ``hot_table_aged``
    * - Large
-     - 98.5%
      - 100%
-     - 99.0%
+     - 100%
+     - 100%
+     - 0.0% (fails)
    * - Small
      - 100%
      - 100%
      - 100%
+     - 100%
 
-With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947.
+Before the fresh-line and table-temporal rules and the second victim in age order, the large build reached 98.5%, 100%, 0.0% and 99.0% in these tests, and 2,016 of about 4,100 fills in ``hot_table_gathers`` waited a cycle for a victim. None waits now in ``hot_table``, ``hot_table_runs`` and ``hot_table_gathers``. The ``hot_table_aged`` failure on the large build has not been traced yet. It starts from a buffer of 32 temporal lines, so every fresh line is installed as the only nontemporal line and the next fill takes it as the first victim.
 
-The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``hot_table_aged`` figure also holds without aging, because at 40-cycle latency the hot lines are joined in their MSHRs and arrive temporal. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half.
+With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947. The top-level figures have not been measured again with the rules above.
+
+The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half.
 
 Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. This mostly follows a fill that took its second choice, and it happened to 142 and 161 of about 4,300 fills in the large build's ``hot_table`` and ``hot_table_aged`` tests and to 1,764 of 4,127 in ``hot_table_runs`` (seed 1), where the sparse turns install a line in almost every cycle.
+- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later.
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
 - A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.
