@@ -371,7 +371,7 @@ The small build passes all 20 tests of ``make unit-lbuf`` with seed 1, with ever
      - 100%
      - 100%
 
-Before the fresh-line and table-temporal rules and the second victim in age order, the large build reached 98.5%, 100%, 0.0% and 99.0% in these tests, and 2,016 of about 4,100 fills in ``hot_table_gathers`` waited a cycle for a victim. None waits now in ``hot_table``, ``hot_table_runs`` and ``hot_table_gathers``. The ``hot_table_aged`` failure on the large build has not been traced yet. It starts from a buffer of 32 temporal lines, so every fresh line is installed as the only nontemporal line and the next fill takes it as the first victim.
+Before the fresh-line and table-temporal rules and the second victim in age order, the large build reached 98.5%, 100%, 0.0% and 99.0% in these tests, and 2,016 of about 4,100 fills in ``hot_table_gathers`` waited a cycle for a victim. None waits now in ``hot_table``, ``hot_table_runs`` and ``hot_table_gathers``. The ``hot_table_aged`` failure on the large build comes with the second victim in age order: it fails the same way with the fresh-line and table-temporal rules disabled. The test starts from a buffer of 32 temporal lines, so every new line is installed as the only nontemporal line and the next fill takes it as its first choice. The mechanism has not been traced yet.
 
 With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947. The top-level figures have not been measured again with the rules above.
 
