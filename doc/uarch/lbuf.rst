@@ -169,11 +169,7 @@ Note that a fresh line touched by two requests of one stream, such as a gather o
 Victim choice and aging
 -----------------------
 
-Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. The second choice is the next line in the same order: the second lowest invalid line, or the second least recently used line of the first choice's class, or the first line of the next class. An age matrix gives both at once, since a line is the least recently used of a set when no other member is older, and the second when exactly one is.
-
-The second choice must not be derived from the previous first choice. A fill taken in this cycle is not yet in the registered state, so the next cycle's first choice is usually the line it has just taken. With the previous first choice masked out, the second choice was then that same line after a fill on the second choice, and a stream of fills installed only two lines in three cycles. With the second line in order, a stream of fills installs one line per cycle on its second choice. The large build's random gather figure (0.655 elements per cycle before) has not been measured again.
-
-In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
+Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. A second choice is picked the same way with the previous first choice masked out. In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
 
 Pins last from the lookup to the read stage of a hit and from the store stage to the merge stage of a store, so at most three lines are pinned at once. A fill can therefore find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle, and then it is delivered without allocating (the ``all_pinned`` event). That window is two cycles long, and no fill reaches it in the unit tests, because an invalidation of every line also stops every outstanding MSHR from allocating.
 
@@ -350,7 +346,7 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
 Results
 -------
 
-The small build passes all 20 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The large build passes 19 and fails ``hot_table_aged``, which is listed as a known issue. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
+Both builds pass all 20 tests of ``make unit-lbuf`` with seed 1, with every bound assertion enabled. The hot-table tests measure the hit rate of the hot-table requests from the second pass on, against a target of at least 90%.
 
 .. list-table::
    :header-rows: 1
@@ -364,14 +360,14 @@ The small build passes all 20 tests of ``make unit-lbuf`` with seed 1, with ever
      - 100%
      - 100%
      - 100%
-     - 0.0% (fails)
+     - 100%
    * - Small
      - 100%
      - 100%
      - 100%
      - 100%
 
-Before the fresh-line and table-temporal rules and the second victim in age order, the large build reached 98.5%, 100%, 0.0% and 99.0% in these tests, and 2,016 of about 4,100 fills in ``hot_table_gathers`` waited a cycle for a victim. None waits now in ``hot_table``, ``hot_table_runs`` and ``hot_table_gathers``. The ``hot_table_aged`` failure on the large build comes with the second victim in age order: it fails the same way with the fresh-line and table-temporal rules disabled. The test starts from a buffer of 32 temporal lines, so every new line is installed as the only nontemporal line and the next fill takes it as its first choice. The mechanism has not been traced yet.
+Before the fresh-line and table-temporal rules, the large build reached 98.5%, 100%, 0.0% and 99.0% in these tests.
 
 With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947. The top-level figures have not been measured again with the rules above.
 
@@ -381,7 +377,7 @@ Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later.
+- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. This mostly follows a fill that took its second choice, because the next first choice is usually the line just taken. It happened to 16, 1,769, 1,473 and 27 of about 4,100 fills in the large build's ``hot_table``, ``hot_table_runs``, ``hot_table_gathers`` and ``hot_table_aged`` tests (seed 1), and it limits the rate at which a stream of fills installs lines.
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
 - A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.

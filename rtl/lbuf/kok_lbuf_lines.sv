@@ -140,46 +140,30 @@ module kok_lbuf_lines
   // VICTIM PRESELECTION
   // Picks come from registered state only. The fill checks them against the
   // lines that the lookups hit in its own cycle instead of waiting for pins.
-  // The second choice is the next line in the same order, not the best line
-  // other than the last first choice, because a fill taken in this cycle is
-  // not yet in the state and is usually the first choice again. Each fill of
-  // a stream then takes the second choice.
   mask_t candidate;
-  mask_t free;
   mask_t free_first;
   mask_t free_second;
   logic [PICKS-1:0][BUFFER_LINES-1:0] pick_mask;
   logic [PICKS-1:0][BUFFER_LINES-1:0] pick_onehot;
-  mask_t nontemporal_first;
-  mask_t nontemporal_second;
-  mask_t temporal_first;
-  mask_t temporal_second;
   mask_t first_next;
   mask_t second_next;
 
   assign candidate = ~doomed & unpinned;
-  assign free = candidate & ~valid;
-  assign free_first = lowest(free);
-  assign free_second = lowest(free & ~free_first);
+  assign free_first = candidate & ~valid;
+  assign free_second = free_first & ~first_q;
   assign pick_mask[0] = candidate & valid & ~temporal;
-  assign pick_mask[1] = candidate & valid & ~temporal;
-  assign pick_mask[2] = candidate & valid & temporal;
-  assign pick_mask[3] = candidate & valid & temporal;
-  assign nontemporal_first = pick_onehot[0];
-  assign nontemporal_second = pick_onehot[1];
-  assign temporal_first = pick_onehot[2];
-  assign temporal_second = pick_onehot[3];
+  assign pick_mask[1] = candidate & valid;
+  assign pick_mask[2] = pick_mask[0] & ~first_q;
+  assign pick_mask[3] = pick_mask[1] & ~first_q;
 
   always_comb begin
-    if (free != '0) first_next = free_first;
-    else if (nontemporal_first != '0) first_next = nontemporal_first;
-    else first_next = temporal_first;
+    if (free_first != '0) first_next = lowest(free_first);
+    else if (pick_mask[0] != '0) first_next = pick_onehot[0];
+    else first_next = pick_onehot[1];
 
-    if (free_second != '0) second_next = free_second;
-    else if (free != '0) second_next = (nontemporal_first != '0) ? nontemporal_first : temporal_first;
-    else if (nontemporal_second != '0) second_next = nontemporal_second;
-    else if (nontemporal_first != '0) second_next = temporal_first;
-    else second_next = temporal_second;
+    if (free_second != '0) second_next = lowest(free_second);
+    else if (pick_mask[2] != '0) second_next = pick_onehot[2];
+    else second_next = pick_onehot[3];
   end
 
   always_ff @(posedge clk) begin
@@ -307,10 +291,9 @@ module kok_lbuf_lines
 
   // RECENCY
   kok_lbuf_lru #(
-      .ENTRIES    (BUFFER_LINES),
-      .TOUCHES    (3),
-      .PICKS      (PICKS),
-      .PICK_SECOND(4'b1010)
+      .ENTRIES(BUFFER_LINES),
+      .TOUCHES(3),
+      .PICKS  (PICKS)
   ) u_lru (
       .clk        (clk),
       .rst        (rst),

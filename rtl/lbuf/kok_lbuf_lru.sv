@@ -1,10 +1,9 @@
 // Age matrix with least recently used picks over several candidate masks.
 module kok_lbuf_lru #(
-    parameter  int unsigned           ENTRIES     = 32,
-    parameter  int unsigned           TOUCHES     = 1,
-    parameter  int unsigned           PICKS       = 1,
-    parameter  logic        [PICKS-1:0] PICK_SECOND = '0,  // pick the second oldest instead
-    localparam int unsigned           IDX_W       = $clog2(ENTRIES)
+    parameter  int unsigned ENTRIES = 32,
+    parameter  int unsigned TOUCHES = 1,
+    parameter  int unsigned PICKS   = 1,
+    localparam int unsigned IDX_W   = $clog2(ENTRIES)
 ) (
     input  logic                            clk,
     input  logic                            rst,
@@ -14,27 +13,9 @@ module kok_lbuf_lru #(
     output logic [  PICKS-1:0][ENTRIES-1:0] pick_onehot
 );
 
-  typedef logic [ENTRIES-1:0] mask_t;
-
   // older[i][j] is set when entry i was used before entry j
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_next;
-
-  // Whether any and whether more than one bit is set, through a tree of
-  // pairs so that the depth grows with the log of the width.
-  function automatic logic [1:0] many_any(mask_t bits);
-    mask_t any;
-    mask_t many;
-    any  = bits;
-    many = '0;
-    for (int unsigned step = 1; step < ENTRIES; step = step * 2) begin
-      for (int unsigned k = 0; k + step < ENTRIES; k = k + 2 * step) begin
-        many[k] = many[k] | many[k+step] | (any[k] & any[k+step]);
-        any[k]  = any[k] | any[k+step];
-      end
-    end
-    return {many[0], any[0]};
-  endfunction
 
   // UPDATE
   always_comb begin
@@ -62,22 +43,13 @@ module kok_lbuf_lru #(
   end
 
   // PICKS
-  // An entry is the oldest of its mask when no other member is older, and
-  // the second oldest when exactly one is.
-  mask_t earlier;
-  logic [1:0] count;
-
   always_comb begin
-    earlier = '0;
-    count   = '0;
     for (int unsigned p = 0; p < PICKS; p++) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
+        pick_onehot[p][i] = pick_mask[p][i];
         for (int unsigned j = 0; j < ENTRIES; j++) begin
-          earlier[j] = (j != i) && pick_mask[p][j] && older[j][i];
+          if (j != i && pick_mask[p][j] && !older[i][j]) pick_onehot[p][i] = 1'b0;
         end
-        count = many_any(earlier);
-        if (PICK_SECOND[p]) pick_onehot[p][i] = pick_mask[p][i] && count == 2'b01;
-        else pick_onehot[p][i] = pick_mask[p][i] && count == 2'b00;
       end
     end
   end
