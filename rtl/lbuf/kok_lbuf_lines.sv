@@ -40,6 +40,7 @@ module kok_lbuf_lines
     input  logic [LINE_ADDR_W-1:0] fill_line,
     input  logic [ LINE_WORDS-1:0] fill_touch,
     input  logic                   fill_temporal,
+    input  logic                   fill_fresh,
     output logic                   fill_present,   // line already held
     output logic                   victim_ok,
     output logic                   victim_none,    // every line pinned or being dropped
@@ -72,6 +73,7 @@ module kok_lbuf_lines
   logic [BUFFER_LINES-1:0] valid;
   logic [BUFFER_LINES-1:0] doomed;  // invalidated, dropped once unpinned
   logic [BUFFER_LINES-1:0] temporal;
+  logic [BUFFER_LINES-1:0] fresh;  // allocated with no record in the detection table
   logic [LINE_ADDR_W-1:0] tag[BUFFER_LINES];
   logic [LINE_WORDS-1:0] touch[BUFFER_LINES];
   logic [PIN_W-1:0] pin[BUFFER_LINES];
@@ -126,11 +128,13 @@ module kok_lbuf_lines
   assign load_hit = |load_match;
   assign load_idx = encode(load_match);
   assign load_touch_new = touch[load_idx] | load_touch;
-  assign load_temporal_new = temporal[load_idx] || ((touch[load_idx] & load_touch) != '0);
+  assign load_temporal_new = temporal[load_idx] || fresh[load_idx]
+      || ((touch[load_idx] & load_touch) != '0);
   assign store_hit = |store_match;
   assign store_idx = encode(store_match);
   assign store_touch_new = touch[store_idx] | store_touch;
-  assign store_temporal_new = temporal[store_idx] || ((touch[store_idx] & store_touch) != '0);
+  assign store_temporal_new = temporal[store_idx] || fresh[store_idx]
+      || ((touch[store_idx] & store_touch) != '0);
   assign fill_present = |fill_match;
 
   // VICTIM PRESELECTION
@@ -228,6 +232,7 @@ module kok_lbuf_lines
       valid       <= '0;
       doomed      <= '0;
       temporal    <= '0;
+      fresh       <= '0;
       last_fill_q <= 1'b0;
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i]   <= '0;
@@ -271,6 +276,7 @@ module kok_lbuf_lines
         doomed[victim_idx]   <= 1'b0;
         touch[victim_idx]    <= fill_touch;
         temporal[victim_idx] <= fill_temporal;
+        fresh[victim_idx]    <= fill_fresh;
         age[victim_idx]      <= '0;
       end
     end
