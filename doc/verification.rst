@@ -559,6 +559,6 @@ one testbench on one unit, not of the target.
 Planned tests
 -------------
 
-The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce`` and ``xlu_mask``, ``widen_all`` and ``segment_forms`` wait for their units in the same way. ``xlu_illegal`` passes today, because the unit traps every instruction of a class it does not execute, and it checks the legality rules once the classes are enabled. The other arithmetic cases that wait for their units are a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``), every pipe busy at once (``all_pipes``), the axpy figure (``axpy``), and every program of the arithmetic classes that the unit does not execute yet.
+The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce``, ``xlu_mask`` and ``xlu_illegal`` pass on both builds with the cross-lane classes enabled, and so do a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``) and every pipe busy at once (``all_pipes``). ``widen_all`` and ``segment_forms`` wait for their units in the same way as the memory corner cases, and the axpy figure (``axpy``) is missed on the small build.
 
 The program cannot make the free list hold exactly one register, so ``slide_pressure`` approaches that case with loads in flight and is not a proof of it.

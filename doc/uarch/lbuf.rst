@@ -369,7 +369,7 @@ Both builds pass all 20 tests of ``make unit-lbuf`` with seed 1, with every boun
 
 Before the fresh-line and table-temporal rules, the large build reached 98.5%, 100%, 0.0% and 99.0% in these tests.
 
-With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947. The top-level figures have not been measured again with the rules above.
+With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947. With the fresh-line and table-temporal rules the large build (``make test BUILD=large TESTS=hot_table``, seed 1) reaches 1.000 in both regions, up from 0.002 and 0.001. The small build reaches 1.000 in both regions as well.
 
 The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half.
 

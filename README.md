@@ -45,7 +45,7 @@ Kokanee is an out-of-order RISC-V vector unit for RVV 1.0 with the Zve64x subset
 - Every other Zve64x instruction is decoded and raises an illegal-instruction trap until its unit is connected (see Known issues).
 - Precise traps for illegal instructions and for MMU page and access faults, with vstart and tval, per-instruction fault handling, squash of younger work and map restore, fault-only-first trimming, and a trap epoch on the dispatch port.
 - Memory ordering by byte mask against undrained stores, stores that never overtake older loads, store drain after commit at a line per cycle, and the line buffer's read/write ordering rules, model-checked with Rumur (`make model`, a message model and a cycle model of the lookup pipeline).
-- The reuse-managed line buffer: touch bitmaps, temporal bits, a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, and a four-entry wait buffer so a waiting load never holds back later ones.
+- The reuse-managed line buffer: touch bitmaps, temporal bits (a line with no detection-table record becomes temporal at its second access in the tour, and a line the table marks temporal is installed temporal), a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, and a four-entry wait buffer so a waiting load never holds back later ones.
 - AXI read and write error handling, the invalidate port, the status port with load and store pending flags, 16 counters and a four-slot trace port that never drops an event.
 - RAM wrappers that map every array above 4,096 bits onto the ASAP7 fakeregfile macros, with simulation models that behave as the macros do.
 - Register file zeroing after reset, with no port accepting a transfer before it ends.
@@ -71,9 +71,9 @@ Targets come from the requirements. Every figure names the make target that meas
 |---|---|---|---|
 | Two dependent LMUL=8, SEW=64 `vadd.vv`, first issue to last group written | 26 cycles | 21 cycles on both builds at the top level (27 from the first dispatch to idle, for information), 22 cycles in the execution-cluster testbench | `make test` (`chaining`, `unit-exec`) |
 | Hot-table hit rate from the second pass, at the line buffer's own port | 90% | 100% on both builds in every hot-table test, including whole gathers as the top-level program issues them (seed 1) | `make test` (`unit-lbuf`) |
-| Hot-table hit rate from the second pass, top level | 90% | HOT_TOP | `make test` (`hot_table`) |
-| Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | small 0.234, large 0.655 (missed) | `make test` (`gather_rate`, region 20) |
-| The same with 4 KB pages, for information | none | small 0.116, large 0.125 | `make test` (`gather_rate`, region 21) |
+| Hot-table hit rate from the second pass, top level | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds (seed 1), up from 0.2% and 0.1% on the large build before the fresh-line and table-temporal rules | `make test` (`hot_table`) |
+| Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | small 0.234, large 0.657 (missed) | `make test` (`gather_rate`, region 20) |
+| The same with 4 KB pages, for information | none | small 0.115, large 0.125 | `make test` (`gather_rate`, region 21) |
 | Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 81.1%, small 47.3% (missed) | `make test` (`axpy`) |
 | Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat) | 1.000 and 1.000 lines per cycle large (before the segment work, not re-run), 0.250 and 0.251 small | `make test` (`unit-vlsu`) |
 | Cells and setup slack at 450 MHz, ASAP7 slow corner, before placement, per unit of the small build | 0 ps or more | `kok_rob` 22,140 cells +560 ps, `kok_rename` 14,383 +360 ps, `kok_sequencer` 5,801 +672 ps, `kok_lane` 126,518 cells −47 ps (missed), `kok_xlu` before its engines were connected 1,927 +833 ps | `make synth BUILD=small SYNTH_TOP=<unit>` |
@@ -100,8 +100,7 @@ Failing tests, listed in `dv/tests/known_failing.list`:
 
 Targets not yet met or not measured:
 - axpy reaches 47.3% of the read-port bound on the small build, where every 64-byte line is read twice by unit-stride loads, because a register is half a line. The load-store unit should let the next micro-op of the instruction take the shared line without a second request.
-- HOT_KNOWN
-- The large build's random gather reaches 0.655 elements per cycle against 0.85. A fill whose two preselected victims are both busy waits a cycle, and in a stream of fills the next first choice is usually the line just taken, so fills install about two lines in three cycles.
+- The large build's random gather reaches 0.657 elements per cycle against 0.85. A fill whose two preselected victims are both busy waits a cycle, and in a stream of fills the next first choice is usually the line just taken, so fills install about two lines in three cycles.
 - Whole-design synthesis and timing of both builds. `make synth BUILD=small` was killed for lack of memory at 7.0 GB after 58 minutes, and the large run was stopped after 70 minutes in coarse synthesis, both on a machine shared with other jobs. Units were synthesized alone instead (see Measured results), so no path between units is timed. The lane fails setup by 47 ps on the path from the mask fragment port through the first integer pipe's carry chain into its W-stage result. The flow's own memory limit is restored for `make synth`. The small build's memory inference found no array over 4,096 bits outside the macro wrappers, and the large build has not been checked by a run.
 - The cells of one small-build lane after the SIMD datapath rewrite are 126,518 against 74,079 before it, but the lane gained the multiply-accumulate and divide pipes in between, so the two figures do not measure the rewrite alone.
 - CI time. The two-core figure above was taken with the other six cores fully loaded and the kernel swapping, and the large build's `kok_sim` hit its build limit, so the two-core time of the whole script is not known and may exceed CI's limit of 120 minutes. The 10-minute aim for lint, test and elaboration is not met on 8 cores either.
