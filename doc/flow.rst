@@ -135,6 +135,16 @@ The small build then passed lint, every test and elaboration in
 these notes were written, so the whole script took more than 116 minutes
 on two cores and its total is not known.
 
+On the final code of this landing, ``.ci/run`` ran in a fresh clone with an
+empty home folder on 8 cores. The large build passed lint, every test (39,492
+checks, 35 known failures) and elaboration in 19 min 19 s. The disk of the
+machine then filled, which stopped the small build after 1 min 19 s and the
+mutant stage at once. After space was freed we ran the same two stages again
+in the same clone with a new empty home folder: the small build took
+5 min 39 s and the mutants 10 min 49 s (28 killed, one waived). One commit log that Spike had written while
+the disk was full was truncated, so the model's replay of ``rmem_1`` failed on
+it; a fresh log passes. We did not repeat the whole script in one piece.
+
 The two-core run is over the aim of 75 minutes, and with the mutant stage
 still to come it is over CI's limit of 120 minutes as well. We have not
 changed the flow for it yet, because no change could be measured on this

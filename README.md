@@ -78,7 +78,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat) | 1.000 and 1.000 lines per cycle large (before the segment work, not re-run), 0.250 and 0.251 small | `make test` (`unit-vlsu`) |
 | Cells and setup slack at 450 MHz, ASAP7 slow corner, before placement, per unit of the small build | 0 ps or more | `kok_rob` 22,140 cells +560 ps, `kok_rename` 14,383 +360 ps, `kok_sequencer` 5,801 +672 ps, `kok_lane` 126,518 cells −47 ps (missed), `kok_xlu` before its engines were connected 1,927 +833 ps | `make synth BUILD=small SYNTH_TOP=<unit>` |
 | Whole-design cells and setup slack, both builds | 0 ps or more | not measured, the runs did not finish (see Known issues) | `make synth` |
-| `.ci/run` wall time | 10 minutes aimed for lint, test and elaboration, under 75 minutes on two cores | last landing 32 min 11 s on 8 cores. On two cores under heavy load from other jobs, the small build took 45 min 9 s and the large build 71 min 30 s before it failed for lack of memory (see the flow document) | `.ci/run` |
+| `.ci/run` wall time | 10 minutes aimed for lint, test and elaboration, under 75 minutes on two cores | final code on 8 cores from an empty cache: large build 19 min 19 s, small build 5 min 39 s, mutants 10 min 49 s (28 killed, one waived) (the small build and mutants were rerun in the same clone after the disk filled, see the flow document). On two cores under heavy load from other jobs, the small build took 45 min 9 s and the large build 71 min 30 s before it failed for lack of memory | `.ci/run` |
 
 `make test` runs every unit testbench, the reference model's self-test, and 118 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`): 28 rows killed and one waived with its reason. Three rows left the table because their lines were rewritten, and one later draw added two, so it holds 29 rows. `make model` checks the ordering rules with Rumur and catches each of its nine deliberate test bugs.
 
