@@ -1170,6 +1170,10 @@ void Harness::close_region() {
   }
   if (options_.mark_no_memory.count(mark))
     std::printf("%s: no memory access, as required\n", name.c_str());
+  if (options_.mark_memory.count(mark)) {
+    uint64_t transfers = a.reads - region_axi_.reads + a.writes - region_axi_.writes;
+    if (transfers == 0) fail(name + " must access memory but saw no AR or AW");
+  }
 }
 
 void Harness::open_region(const Event& e) {
@@ -1262,6 +1266,7 @@ int Harness::run() {
     for (auto& m : options_.mark_gather) targeted.push_back(m.first);
     for (auto& m : options_.mark_hit_rate) targeted.push_back(m.first);
     for (unsigned m : options_.mark_no_memory) targeted.push_back(m);
+    for (unsigned m : options_.mark_memory) targeted.push_back(m);
     for (unsigned mark : targeted)
       if (region_cycles_.count(mark) == 0) fail("region " + std::to_string(mark) + " has a target but was never measured");
     while (!compare_idle_state("end of log")) {

@@ -50,6 +50,7 @@ struct Options {
   std::map<unsigned, std::pair<double, double>> mark_gather;  // indexed elements per cycle, large and small
   std::map<unsigned, double> mark_hit_rate;  // hits of the range named by a0 and a1 at the mark
   std::set<unsigned> mark_no_memory;         // no AR or AW while the region is open
+  std::set<unsigned> mark_memory;            // at least one AR or AW in the region
   uint64_t mem_base = 0x80000000;  // Spike's default memory
   uint64_t mem_size = 0x80000000;
   int argc = 0;  // command line, for the +verilator+ arguments

@@ -13,8 +13,8 @@ void usage() {
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
       "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-exec N:C] [--mark-max-of N:M]\n"
-      "               [--mark-min-read N:F] [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n"
-      "               [--resp-stall P:N] [--scalar-wait]\n"
+      "               [--mark-min-read N:F] [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n               [--mark-memory N]"
+      " [--resp-stall P:N] [--scalar-wait]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
 }
 
@@ -164,6 +164,9 @@ int main(int argc, char** argv) {
     } else if (name == "--mark-no-memory") {
       ok = number(value, n) && n > 0 && n < 2048;
       options.mark_no_memory.insert(unsigned(n));
+    } else if (name == "--mark-memory") {
+      ok = number(value, n) && n > 0 && n < 2048;
+      options.mark_memory.insert(unsigned(n));
     } else if (name == "--reset-at") {
       ok = number(value, n);
       options.reset_at = int64_t(n);
