@@ -43,7 +43,7 @@ FIXED = ["vsaddu", "vsadd", "vssubu", "vssub", "vssrl", "vssra", "vaaddu", "vaad
          "vasub", "vsmul"]
 MULTIPLY = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vmacc", "vnmsac", "vmadd", "vnmsub"]
 DIVIDE = ["vdivu", "vdiv", "vremu", "vrem"]
-CLASSES = ["alu", "fixed", "mul", "div", "widen", "extend", "mask", "xlu"]
+CLASSES = ["alu", "fixed", "saturate", "mul", "div", "widen", "extend", "mask", "xlu"]
 SCRATCH_BYTES = 0x8000
 
 
@@ -199,6 +199,26 @@ class Generator:
         if rng.random() < 0.3:
             self.read_vxsat()
 
+    # Single-width fixed point only, with vxrm and vcsr writes, vxsat and
+    # vcsr reads, and a new mask now and then
+    def saturate_step(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.1:
+            self.emit(f"csrwi vxrm, {rng.randrange(4)}")
+        elif pick < 0.13:
+            self.emit(f"csrwi vcsr, {rng.randrange(8)}")
+        elif pick < 0.18:
+            self.emit(f"vmv1r.v v0, v{rng.randrange(1, 32)}")
+        else:
+            self.binary_from(FIXED)
+        pick = rng.random()
+        if pick < 0.25:
+            self.read_vxsat()
+        elif pick < 0.3:
+            self.emit("csrr a1, vcsr")
+            self.emit("add s8, s8, a1")
+
     def mask_step(self):
         rng = self.rng
         lmul = LMUL_LOG2[self.lmul]
@@ -224,6 +244,8 @@ class Generator:
                 self.merge()
         elif name == "fixed":
             self.fixed_step()
+        elif name == "saturate":
+            self.saturate_step()
         elif name == "mul":
             self.binary_from(MULTIPLY)
         elif name == "div":
