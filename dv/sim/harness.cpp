@@ -1234,6 +1234,16 @@ int Harness::run() {
     }
     if (!in_reset_ && !mid_reset_done_ && options_.reset_at >= 0 && cycle_ == uint64_t(options_.reset_at)) {
       mid_reset_done_ = true;
+
+      // A reset meant for mid-traffic that finds the unit idle tests nothing.
+      bool reads_or_writes = !axi_->idle();
+      bool busy = !unit_idle() || last_stores_pending_ || last_loads_pending_;
+      std::printf("reset raised at cycle %" PRIu64 " with %s\n", cycle_,
+                  reads_or_writes ? "AXI transactions outstanding"
+                  : busy          ? "the unit busy and no AXI transaction outstanding"
+                                  : "the unit idle");
+      if (!reads_or_writes && !busy)
+        fail("reset at cycle " + std::to_string(cycle_) + " found the unit idle, not in mid-traffic");
       in_reset_ = true;
       reset_started_ = cycle_;
       reset_until_ = cycle_ + 4 + std::uniform_int_distribution<unsigned>(0, 8)(rng_);
@@ -1257,6 +1267,9 @@ int Harness::run() {
   }
 
   if (!stopped() && cycle_ < options_.max_cycles) {
+    if (options_.reset_at >= 0 && !mid_reset_done_)
+      fail("the run ended at cycle " + std::to_string(cycle_) + " before the reset at cycle " +
+           std::to_string(options_.reset_at));
     close_region();
     std::vector<unsigned> targeted;
     for (auto& m : options_.mark_max_cycles) targeted.push_back(m.first);
