@@ -32,7 +32,7 @@ The harness follows the core's rules of the interface specification:
 - Before a vector memory instruction whose ``satp``, privilege mode, SUM or MXR differs from the MMU's, and after ``sfence.vma``, the harness waits until the unit is idle and sends a flush.
 - A read of ``vxsat`` or ``vcsr`` by the core waits for every older response, and the value Spike read must equal the OR of the ``resp_vxsat`` bits since the last write of ``vxsat``.
 
-Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0, an ``inval_all`` request and an MMU flush are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start.
+Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0, an ``inval_all`` request and an MMU flush are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start. The probe is offered again after this reset. The run fails if the program ends before that cycle, or if the unit is idle at that cycle with no AXI transaction outstanding, because such a reset would not be in mid-traffic. The cycle is printed with what was outstanding.
 
 Checks
 ~~~~~~
@@ -99,6 +99,9 @@ Checks
      - Model
    * - No AR or AW while a region named by ``--mark-no-memory`` is open
      - Every cycle
+     - Program
+   * - At least one AR or AW in a region named by ``--mark-memory``, so the no-memory check of a neighbouring region is seen to be live
+     - End of the region
      - Program
 
 Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles into every build with ``KOK_SIM_BACKDOOR`` defined. It is bound into ``kok_vpu`` and reads each architectural register through the rename map from the lane banks. A build in which the scope ``TOP.kok_vpu.u_backdoor`` is missing fails at the first comparison.
@@ -206,6 +209,9 @@ Options
    * - ``--mark-no-memory N``
      - none
      - Region N must see no AR or AW
+   * - ``--mark-memory N``
+     - none
+     - Region N must see at least one AR or AW
    * - ``--keep-going``
      - off
      - Print up to 20 errors instead of stopping at the first
@@ -410,6 +416,14 @@ Programs
      - Unit-stride, strided (forward, backward and zero stride) and ordered and unordered indexed segment loads and stores of every field count from 2 to 8, with EEW equal to and unlike SEW, fractional and grouped fields, masked, at ``vl`` 0, 3 and VLMAX
    * - ``segment_page``
      - Segment loads and stores of every form that cross from a mapped page into an unmapped one in the middle of a segment, including a masked load whose crossing segment is off and a load from a nonzero ``vstart``. The handler maps the page and the instruction resumes from ``vstart``
+   * - ``fof_trim``
+     - Fault-only-first loads with one field: trimmed at a later element at every SEW and fractional LMUL, on a page fault and on an access fault, with EEW unlike SEW, with the trimmed ``vl`` used by the next instructions, and not trimmed within ``vl``. Traps at element 0 on a page fault, an invalid page and an access fault, with the destination unchanged. Element 0 masked off on a faulting page, element 0 masked off with element 1 faulting, every element masked off, a nonzero ``vstart`` at and before the faulting element, and a trimmed load followed by one that traps
+   * - ``gather_quiet``
+     - Ordered and unordered gathers and scatters at index EEW 8 to 64 and several SEW and LMUL, strided and fault-only-first accesses, all with every element masked off, mask bits set only in the tail, ``vl`` = 0 and ``vstart`` = ``vl``, with indices into the pages that fault, in region 27, which must see no AR or AW. Region 28 runs one such gather with one active element and must access memory
+   * - ``straddle_index``
+     - Strided (positive and negative strides) and indexed (index EEW 8, 16, 32 and 64, ordered and unordered) elements that straddle a line or a 4 KiB page, an ordered scatter whose split elements overlap, a split element whose second page faults on a load, a store and a gather (trap at that element, ``tval`` on the second page, no byte of the element stored), the same element masked off, and fault-only-first loads split at element 2 and at element 0, against the model only
+   * - ``trap_resume_index``
+     - Strided loads and negative-stride masked stores, an unordered gather, an ordered scatter and an unordered scatter over pages that the handler maps on their first fault, each resumed from ``vstart``, and a fault-only-first load that traps at element 0, is resumed, and is then trimmed on the next unmapped page
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rand_1`` to ``rand_8``
@@ -420,7 +434,7 @@ Random programs
 
 ``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
 
-With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` runs with ``--full-isa``.
+With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` and ``saturate`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate.
 
 ``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
 
@@ -560,5 +574,7 @@ Planned tests
 -------------
 
 The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce``, ``xlu_mask`` and ``xlu_illegal`` pass on both builds with the cross-lane classes enabled, and so do a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``) and every pipe busy at once (``all_pipes``). ``widen_all`` and ``segment_forms`` wait for their units in the same way as the memory corner cases, and the axpy figure (``axpy``) is missed on the small build.
+
+Each of these corner cases but one also has a program with one field that runs today and passes on both builds: fault-only-first at element 0 and later (``fof_trim``), the fully masked gather on the AXI port (``gather_quiet``), strided and indexed elements that straddle a line or a page (``straddle_index``, beside ``misaligned`` for unit-stride), and strided and indexed faults resumed from ``vstart`` (``trap_resume_index``, beside ``demand_paging`` for unit-stride). The segment load that faults on a page crossing in mid-segment needs segment accesses, so it has no passing program until they are built.
 
 The program cannot make the free list hold exactly one register, so ``slide_pressure`` approaches that case with loads in flight and is not a proof of it.
