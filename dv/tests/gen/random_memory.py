@@ -20,9 +20,10 @@ def regs(emul):
 
 
 class Generator:
-    def __init__(self, seed, length):
+    def __init__(self, seed, length, one_field=False):
         self.rng = random.Random(seed)
         self.length = length
+        self.one_field = one_field
         self.lines = []
         self.sew = 8
         self.lmul = 0
@@ -30,6 +31,11 @@ class Generator:
 
     def emit(self, text):
         self.lines.append("  " + text)
+
+    # The draw is made in both modes, so seeds keep their programs.
+    def draw_fields(self, choices):
+        fields = self.rng.choice(choices)
+        return 1 if self.one_field else fields
 
     # VTYPE
     def set_vtype(self, sew=None, lmul=None, avl=None):
@@ -82,7 +88,7 @@ class Generator:
         store = rng.random() < 0.4
         eew = rng.choice(SEWS)
         emul = eew.bit_length() - self.sew.bit_length() + self.lmul
-        fields = rng.choice([1, 1, 2, 3, 4, 5, 6, 7, 8])
+        fields = self.draw_fields([1, 1, 2, 3, 4, 5, 6, 7, 8])
         if emul < -3 or emul > 3 or fields * regs(emul) > 8:
             return
         vd = self.group(fields * regs(emul) if fields > 1 else regs(emul))
@@ -103,7 +109,7 @@ class Generator:
         store = rng.random() < 0.4
         eew = rng.choice(SEWS)
         emul = eew.bit_length() - self.sew.bit_length() + self.lmul
-        fields = rng.choice([1, 1, 1, 2, 3, 4, 5, 6, 7, 8])
+        fields = self.draw_fields([1, 1, 1, 2, 3, 4, 5, 6, 7, 8])
         if emul < -3 or emul > 3 or fields * regs(emul) > 8:
             return
         vd = self.group(fields * regs(emul))
@@ -129,7 +135,7 @@ class Generator:
         ieew = rng.choice(SEWS)
         iemul = ieew.bit_length() - self.sew.bit_length() + self.lmul
         emul = self.lmul
-        fields = rng.choice([1, 1, 1, 2, 3, 4, 5, 6, 7, 8])
+        fields = self.draw_fields([1, 1, 1, 2, 3, 4, 5, 6, 7, 8])
         if iemul < -3 or iemul > 3 or fields * regs(emul) > 8:
             return
         sew, lmul, avl = self.sew, self.lmul, self.avl
@@ -271,10 +277,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--length", type=int, default=300)
+    parser.add_argument("--one-field", action="store_true", help="no segment accesses")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     with open(args.out, "w") as f:
-        f.write(Generator(args.seed, args.length).program())
+        f.write(Generator(args.seed, args.length, args.one_field).program())
 
 
 if __name__ == "__main__":
