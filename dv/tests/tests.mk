@@ -22,6 +22,8 @@ TESTS_RANDOM += rgen_alu_1 rgen_alu_2 rgen_alu_3 rgen_fixed_1 rgen_fixed_2 rgen_
   rgen_extend_1 rgen_extend_2 rgen_saturate_1 rgen_saturate_2 rgen_saturate_3
 # Random memory streams of every access form, named rmem_<seed>
 TESTS_RANDOM += rmem_1 rmem_2 rmem_3 rmem_4
+# The same with one field, named rmemone_<seed>
+TESTS_RANDOM += rmemone_1 rmemone_2 rmemone_3 rmemone_4
 TESTS_DIRECTED := $(basename $(notdir $(wildcard $(TESTS_SRC)/cases/*.S)))
 TESTS_ALL := $(TESTS_DIRECTED) $(TESTS_RANDOM)
 TESTS_COMMON := $(wildcard $(TESTS_SRC)/cases/common/*)
@@ -60,6 +62,15 @@ $(TESTS_DIR)/rmem_%.S: $(TESTS_SRC)/gen/random_memory.py
 	python3 $< --seed $* --out $@
 
 $(TESTS_DIR)/rmem_%.elf: $(TESTS_DIR)/rmem_%.S $(TESTS_COMMON)
+	$(RISCV_CC) -march=$(RISCV_ARCH) -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles -static \
+	  -Wl,--no-warn-rwx-segments -I$(TESTS_SRC)/cases -T $(TESTS_SRC)/cases/common/link.ld \
+	  $(TESTS_SRC)/cases/common/crt.S $< -o $@
+
+$(TESTS_DIR)/rmemone_%.S: $(TESTS_SRC)/gen/random_memory.py
+	@mkdir -p $(TESTS_DIR)
+	python3 $< --seed $* --one-field --out $@
+
+$(TESTS_DIR)/rmemone_%.elf: $(TESTS_DIR)/rmemone_%.S $(TESTS_COMMON)
 	$(RISCV_CC) -march=$(RISCV_ARCH) -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles -static \
 	  -Wl,--no-warn-rwx-segments -I$(TESTS_SRC)/cases -T $(TESTS_SRC)/cases/common/link.ld \
 	  $(TESTS_SRC)/cases/common/crt.S $< -o $@
