@@ -426,6 +426,8 @@ Programs
      - Strided loads and negative-stride masked stores, an unordered gather, an ordered scatter and an unordered scatter over pages that the handler maps on their first fault, each resumed from ``vstart``, and a fault-only-first load that traps at element 0, is resumed, and is then trimmed on the next unmapped page
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
+   * - ``rmem_<seed>``, ``rmemone_<seed>``
+     - Random memory streams, see below
    * - ``rand_1`` to ``rand_8``
      - Random programs, see below
 
@@ -436,7 +438,7 @@ Random programs
 
 With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` and ``saturate`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate.
 
-``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike.
+``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike. With ``--one-field`` the same draws are made but every access has one field, which gives ``tests/rmemone_<seed>.S`` for seeds 1 to 4. They run without ``--full-isa``, because every access they draw is implemented.
 
 Reference for each program
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
