@@ -256,6 +256,8 @@ void Harness::restart() {
   mmu_context_valid_ = false;
   tours_.clear();
   for (auto& count : trace_events_) count = 0;
+  for (auto& count : tour_classes_) count = 0;
+  tours_replaced_ = 0;
   held_ = Sample();
   responses_ = traps_ = mmu_requests_ = 0;
   bus_errors_seen_ = 0;
