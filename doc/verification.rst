@@ -370,6 +370,8 @@ Programs
      - A hot table (1.5 KiB large, 384 B small) gathered beside a sparse gather that touches each line of 64 KiB (16 KiB small) once per pass, from an empty buffer (region 22) and from a buffer full of old temporal lines (region 23)
    * - ``fixed_point``
      - Saturating adds and subtracts at each SEW, then averaging adds and subtracts, scaling shifts, ``vsmul`` and ``vnclip(u)`` in each of the four ``vxrm`` modes, masked and unmasked with a tail, with ``vxsat`` read and cleared after every pair, ``vsmul`` at SEW 64 (illegal) and ``vl`` = 0
+   * - ``fixed_single``
+     - The single-width fixed-point operations (saturating, averaging, scaling shifts and ``vsmul``) at every SEW and several LMUL in each of the four ``vxrm`` modes, masked and unmasked with a tail, with ``vxsat`` read and cleared after every pair, small shift amounts where the rounding bits decide, ``vxrm`` and ``vxsat`` written through ``vcsr``, saturation in the last element of an LMUL 8 group only, ``vsmul`` at SEW 64 (illegal) and ``vl`` = 0
    * - ``mul_div``
      - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, the four multiply-adds and the four divides and remainders at several SEW and LMUL, division by zero and the signed overflow case, the high-half multiplies at SEW 64 (illegal) and a masked multiply-add into v0
    * - ``widen_narrow``
@@ -481,7 +483,7 @@ The first large-build run found that the strobe check counted every element of a
 
 ``chaining`` judges the pair from the first micro-op that leaves an issue queue to the last register write, the span the requirement names. It measures 21 cycles on the small build. The span from the first dispatch to idle, which also holds the front end and the release of the last registers, is 27 cycles and is printed for information. ``axpy_add`` (``vadd`` in place of ``vmacc``, for information) and ``axpy`` show that the unit-stride path limits the kernel. On the small build each 64-byte line is read twice, once for each 32-byte register.
 
-The corner cases that had no passing program because their programs also use segment accesses now have programs with one field: ``fof_trim``, ``gather_quiet``, ``straddle_index`` and ``trap_resume_index``. With them came the ``saturate`` and one-field memory streams and lines that run ``histogram`` and ``hash_probe`` under invalidates and flushes, and under a reset in mid-traffic with bus errors. Every new line passes on both builds at seed 1, and the model replays every program against Spike at both VLENs with no mismatch. On the small build we also ran the new programs with seeds 2, 3, 5, 11 and 17, the one-field memory streams of seeds 5 to 12 under backpressure and flushes (5 and 6 also under bus errors and a reset), and the ``saturate`` streams of seeds 4 to 11 at 600 steps, with no failure. Those extra seeds are not in the suite.
+The corner cases that had no passing program because their programs also use segment accesses now have programs with one field: ``fof_trim``, ``gather_quiet``, ``straddle_index`` and ``trap_resume_index``. With them came ``fixed_single``, the ``saturate`` and one-field memory streams and lines that run ``histogram`` and ``hash_probe`` under invalidates and flushes, and under a reset in mid-traffic with bus errors. Every new line passes on both builds at seed 1, and the model replays every program against Spike at both VLENs with no mismatch. On the small build we also ran the new programs with seeds 2, 3, 5, 11 and 17, the one-field memory streams of seeds 5 to 12 under backpressure and flushes (5 and 6 also under bus errors and a reset), and the ``saturate`` streams of seeds 4 to 11 at 600 steps, with no failure. Those extra seeds are not in the suite.
 
 The first large-build run of the reset lines found two faults of the harness. A reset set for cycle 15000 came after the end of the large build's run, so the run tested no reset at all, and the harness now fails such a run. A reset after the first evictions left the tour classes of the first pass counted, so the classified tours exceeded the traced evictions. The harness now clears them at a reset.
 
@@ -580,6 +582,8 @@ Planned tests
 -------------
 
 The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce``, ``xlu_mask`` and ``xlu_illegal`` pass on both builds with the cross-lane classes enabled, and so do a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``) and every pipe busy at once (``all_pipes``). ``widen_all`` and ``segment_forms`` wait for their units in the same way as the memory corner cases, and the axpy figure (``axpy``) is missed on the small build.
+
+``fixed_point`` and ``vxsat_read`` also use the narrowing clips, so ``fixed_single`` covers their single-width part, and with it every ``vxrm`` mode, in a program that passes today.
 
 Each of these corner cases but one also has a program with one field that runs today and passes on both builds: fault-only-first at element 0 and later (``fof_trim``), the fully masked gather on the AXI port (``gather_quiet``), strided and indexed elements that straddle a line or a page (``straddle_index``, beside ``misaligned`` for unit-stride), and strided and indexed faults resumed from ``vstart`` (``trap_resume_index``, beside ``demand_paging`` for unit-stride). The segment load that faults on a page crossing in mid-segment needs segment accesses, so it has no passing program until they are built.
 
