@@ -166,8 +166,8 @@ TEST_BEGIN
   TRIMMED e16, m4, vle16ff.v, vse16.v, FAULT_NOA_PAGE, 1
   EXPECT_TRAPS(17, 4)
 
-  // started at a nonzero vstart on the faulting element, then before it;
-  // the index counts from element 0, so neither traps
+  // started at a nonzero vstart on the faulting element, then before it.
+  // The element index counts from element 0, so neither traps.
   vsetvli t1, s11, e32, m1, tu, mu
   vmv.v.i v8, 9
   csrwi vstart, 2
