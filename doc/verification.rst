@@ -483,7 +483,7 @@ The first large-build run found that the strobe check counted every element of a
 
 ``chaining`` judges the pair from the first micro-op that leaves an issue queue to the last register write, the span the requirement names. It measures 21 cycles on the small build. The span from the first dispatch to idle, which also holds the front end and the release of the last registers, is 27 cycles and is printed for information. ``axpy_add`` (``vadd`` in place of ``vmacc``, for information) and ``axpy`` show that the unit-stride path limits the kernel. On the small build each 64-byte line is read twice, once for each 32-byte register.
 
-The corner cases that had no passing program because their programs also use segment accesses now have programs with one field: ``fof_trim``, ``gather_quiet``, ``straddle_index`` and ``trap_resume_index``. With them came ``fixed_single``, the ``saturate`` and one-field memory streams and lines that run ``histogram`` and ``hash_probe`` under invalidates and flushes and under a reset in mid-traffic with bus errors, ``fof_trim`` and ``trap_resume_index`` under a reset in mid-traffic, and ``straddle_index`` under bus errors. Every new line passes on both builds at seed 1, and the model replays every program against Spike at both VLENs with no mismatch. On the small build we also ran the new programs with seeds 2, 3, 5, 11 and 17, the one-field memory streams of seeds 5 to 12 under backpressure and flushes (5 and 6 also under bus errors and a reset), and the ``saturate`` streams of seeds 4 to 11 at 600 steps, with no failure. Those extra seeds are not in the suite.
+The corner cases that had no passing program because their programs also use segment accesses now have programs with one field: ``fof_trim``, ``gather_quiet``, ``straddle_index`` and ``trap_resume_index``. With them came ``fixed_single``, the ``saturate`` and one-field memory streams and lines that run ``histogram`` and ``hash_probe`` under invalidates and flushes and under a reset in mid-traffic with bus errors, ``fof_trim`` and ``trap_resume_index`` under a reset in mid-traffic, and ``straddle_index`` under bus errors. Every new line passes on both builds at seed 1, and the model replays every program against Spike at both VLENs with no mismatch. On the small build we also ran the new programs with seeds 2, 3, 5, 11 and 17, the one-field memory streams of seeds 5 to 12 under backpressure and flushes (5 and 6 also under bus errors and a reset), and the ``saturate`` streams of seeds 4 to 11 at 600 steps, with no failure. Those extra seeds are not in the suite. With all 143 lines of ``tests.list`` at seed 1, the top-level runs of ``make test`` give 107 passes and 36 known failures on the small build and 108 passes and 35 known failures on the large build (``axpy`` passes there), with no other failure. The unit testbenches were not rerun for these changes, which touch only the harness, the generators and the programs.
 
 The first large-build run of the reset lines found two faults of the harness. A reset set for cycle 15000 came after the end of the large build's run, so the run tested no reset at all, and the harness now fails such a run. A reset after the first evictions left the tour classes of the first pass counted, so the classified tours exceeded the traced evictions. The harness now clears them at a reset.
 
