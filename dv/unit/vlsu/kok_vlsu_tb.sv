@@ -1016,7 +1016,9 @@ module kok_vlsu_tb;
     while (n < budget && rob_list.size() > 0) begin
       uop_c u;
       u = rob_list[0];
-      if (!u.reported || u.insn.issued != u.insn.uops) break;
+      // A store micro-op commits as soon as its own range has translated,
+      // while later micro-ops of the instruction may still wait to enter.
+      if (!u.reported || (!u.insn.store && u.insn.issued != u.insn.uops)) break;
       execute(u);
       u.committed = 1;
       u.insn.committed++;
@@ -1421,27 +1423,24 @@ module kok_vlsu_tb;
     return n;
   endfunction
 
-  // Segment stores do not pass yet, and on the large build the mid-segment
-  // fault cases never need a page probe, so these cases are run and reported
-  // but do not fail the testbench.
+  // Cases named here run and are reported but do not fail the testbench.
+  // No case is listed.
   int known;
 
   function automatic string known_failing(string name);
-    if (name inside {"segment_stores_every_nf", "segment_store_fault_in_mid_segment",
-                     "random_segments", "random_segments_faults"}) begin
-      return "segment stores";
-    end
-    if (VLEN > 256 && name == "segment_load_fault_in_mid_segment") begin
-      return "no segment page probe is reached on the large build";
-    end
     return "";
   endfunction
 
   // RUN
+  string only_test;  // +test=NAME runs that case alone
+  bit skipped;
+
   task automatic run_test(string name);
     longint unsigned start;
     bit finished;
     test_name = name;
+    skipped = only_test != "" && only_test != name;
+    if (skipped) return;
     reset_dut(3);
     // the first micro-op is offered in the first cycle after reset
     present_next();
@@ -2148,8 +2147,10 @@ module kok_vlsu_tb;
       mop_e mop;
       mop = mop_e'($urandom_range(3));
       if ($urandom_range(3) == 0) begin
-        void'(make_insn(1'($urandom_range(1)), $urandom_range(3), 1, REGB, 0, 0,
-                        random_base(0, REGB), 0));
+        int eew_log;
+        eew_log = $urandom_range(3);
+        void'(make_insn(1'($urandom_range(1)), eew_log, 1, REGB >> eew_log, 0, 0,
+                        random_base(eew_log, REGB), 0));
       end else begin
         void'(random_segment($urandom_range(8, 2), 1'($urandom_range(1)), mop, allow_fof));
       end
@@ -2194,6 +2195,7 @@ module kok_vlsu_tb;
         longint unsigned page_end;
         int size;
         int into;
+        int wide;
         size = fields << eew_log;
         page_end = SMALL_BASE + 5 * PAGE;
         into = $urandom_range(size - 1, 1);
@@ -2207,6 +2209,17 @@ module kok_vlsu_tb;
         void'(make_segment(0, MOP_STRIDE, fields, eew_log, 1, REGB >> eew_log, 0, 0,
                            page_end - longint'(3 * (size + 8)) - longint'(size - into),
                            longint'(size + 8), 0, no_targets));
+        // A stride past a line leaves each probe alone in its request, also
+        // when four elements are generated per cycle.
+        wide = size + LINE_BYTES;
+        void'(make_segment(0, MOP_STRIDE, fields, eew_log, 1, REGB >> eew_log, 0, 0,
+                           page_end - longint'(3 * wide) - longint'(size - into), longint'(wide),
+                           0, no_targets));
+        if (store) begin
+          void'(make_segment(1, MOP_STRIDE, fields, eew_log, 1, REGB >> eew_log, 0, 0,
+                             page_end - longint'(3 * wide) - longint'(size - into),
+                             longint'(wide), 0, no_targets));
+        end
       end
     end
     run_test(name);
