@@ -960,7 +960,9 @@ module kok_vlsu_tb;
         if (!d.fault || d.trim || int'(d.vstart) != insn.stop_element || int'(d.cause) != insn.cause
             || d.tval != insn.tval) begin
           fail($sformatf(
-               "fault expected element %0d cause %0d tval %0h, got fault %0b element %0d cause %0d tval %0h",
+               "insn %0d micro-op %0d: fault expected element %0d cause %0d tval %0h, got fault %0b element %0d cause %0d tval %0h",
+               insn.id,
+               last.k,
                insn.stop_element,
                insn.cause,
                insn.tval,
@@ -972,7 +974,8 @@ module kok_vlsu_tb;
         end
       end else if (d.fault || d.trim) begin
         fail($sformatf(
-             "unexpected fault at element %0d cause %0d tval %0h", d.vstart, d.cause, d.tval));
+             "insn %0d micro-op %0d: unexpected fault at element %0d cause %0d tval %0h", insn.id,
+             last.k, d.vstart, d.cause, d.tval));
       end
     end
     foreach (rob_list[i]) begin
@@ -1524,6 +1527,7 @@ module kok_vlsu_tb;
   endtask
 
   function automatic void require(bit condition, string message);
+    if (skipped) return;
     if (!condition && errors == 0) begin
       errors++;
       passed--;
@@ -2252,6 +2256,7 @@ module kok_vlsu_tb;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
     void'($urandom(seed));
     cycle = 0;
     reset_model();
@@ -2287,9 +2292,12 @@ module kok_vlsu_tb;
     test_segment_page_crossing(1, "segment_store_fault_in_mid_segment");
     test_random_segments(200, 0, 80, "random_segments");
     test_random_segments(300, 3, 60, "random_segments_faults");
-    test_reset_mid_traffic(700);
-    test_reset_mid_traffic(1500);
-    test_rates();
+    // The reset and rate cases print their figures, so they run in a full run alone
+    if (only_test == "") begin
+      test_reset_mid_traffic(700);
+      test_reset_mid_traffic(1500);
+      test_rates();
+    end
 
     $display("unit-vlsu: %0d passed, %0d failed, %0d known failing", passed, failed, known);
     if (failed != 0) $fatal(1, "unit-vlsu failed");
