@@ -140,7 +140,7 @@ A load instruction reports ``mem_done`` once for all its micro-ops, when generat
 Stores
 ~~~~~~
 
-Each store line request gets an entry in the store address queue (line address, position in the micro-op and pieces) and is entered in the store filter. A store micro-op reports ``mem_done`` as soon as its own requests are translated. After commit, the drain reads the data register (``psrc3``) once ``written`` shows it. Two register images are fetched ahead of the send stage, so the reads of the next micro-op overlap the writes of the current one. A unit-stride register is shifted into line order. An element request takes eight register bytes at each piece's register offset, and a later piece overwrites an earlier one in the same line. One write per request is sent, in program order, with the active bytes as strobes. A request whose bytes were all trimmed by a fault is skipped. Acknowledgements come back in order and retire the queue entries.
+Each store line request gets an entry in the store address queue (line address, position in the micro-op and pieces) and is entered in the store filter. A store micro-op reports ``mem_done`` as soon as its own requests are translated, without waiting for later micro-ops of its instruction. A segment store larger than the store address queue therefore commits and drains range by range while its later ranges wait to enter generation. After commit, the drain reads the data register (``psrc3``) once ``written`` shows it. Two register images are fetched ahead of the send stage, so the reads of the next micro-op overlap the writes of the current one. A unit-stride register is shifted into line order. An element request takes eight register bytes at each piece's register offset, and a later piece overwrites an earlier one in the same line. One write per request is sent, in program order, with the active bytes as strobes. A request whose bytes were all trimmed by a fault is skipped. Acknowledgements come back in order and retire the queue entries.
 
 Ordering rules
 --------------
@@ -217,7 +217,7 @@ Sizes
 Verification
 ------------
 
-The unit testbench (``make unit-vlsu``) offers the first micro-op of every test in the first cycle after reset. It models the VRF port, the line buffer with random latency, out-of-order responses, random ready and read errors, the MMU with 4K and 2M pages and D-bit updates, and an in-order commit with squash after a trap. Its reference computes the address of every element from the base, stride or index alone. It checks every load register against an element-wise reference executed at commit and final memory. Unit-stride store writes are checked line by line (line, strobes and data, in order). Every written byte is also checked against the list of values that committed stores gave that address, in program and element order: a write must carry a value at or after the last one matched, so no byte is ever written out of element order, while a value that a later element overwrites may be merged away. Directed tests check that their scenario occurred, read from inside the unit.
+The unit testbench (``make unit-vlsu``) offers the first micro-op of every test in the first cycle after reset. It models the VRF port, the line buffer with random latency, out-of-order responses, random ready and read errors, the MMU with 4K and 2M pages and D-bit updates, and an in-order commit with squash after a trap. A store micro-op commits as soon as it reports, and a load micro-op once its whole instruction has reported. Its reference computes the address of every element from the base, stride or index alone. It checks every load register against an element-wise reference executed at commit and final memory. Unit-stride store writes are checked line by line (line, strobes and data, in order). Every written byte is also checked against the list of values that committed stores gave that address, in program and element order: a write must carry a value at or after the last one matched, so no byte is ever written out of element order, while a value that a later element overwrites may be merged away. Directed tests check that their scenario occurred, read from inside the unit. The testbench binary runs one case alone with ``+test=NAME``, and the reset and rate cases only in a full run.
 
 .. list-table::
    :header-rows: 1
@@ -269,13 +269,15 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
        count and EEW, masked and unmasked, with random ``vl`` and ``vstart``
    * - ``segment_load_fault_in_mid_segment``
      - segment 3 crosses into an unmapped page at every field count and EEW, for unit-stride and
-       strided loads. It requires a field that keeps its element at the stop, a translation-only
-       probe and a trap
+       strided loads, one stride of them wider than a line so that a probe stands alone on the
+       large build too. It requires a field that keeps its element at the stop, a
+       translation-only probe and a trap
    * - ``segment_stores_every_nf``, ``segment_store_fault_in_mid_segment``
-     - the two cases above with segment stores added (listed as failing)
+     - the two cases above with segment stores added, whose ranges together exceed the store
+       address queue
    * - ``random_segments``, ``random_segments_faults``
      - 200 and 300 random segment accesses of every kind mixed with plain ones, with faults and
-       fault-only-first segment loads (listed as failing)
+       fault-only-first segment loads
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
@@ -306,11 +308,6 @@ On the small build a register is half a line, so the unit-stride figures count e
 Known limits
 ------------
 
-- Segment accesses are enabled in the sequencer only once the top-level programs that use them
-  pass on both builds. Until then they trap as unimplemented.
-- Segment stores do not work yet. In ``make unit-vlsu`` the cases that contain them write bytes
-  that no committed store holds, miss a fault in mid-segment or stop making progress. The
-  testbench runs them, reports them as known failing and does not fail on them.
 - A segment store walks one element part per cycle, and its field registers are read into one
   segment buffer of eight register images, so segment stores drain one micro-op at a time. The
   buffer is 8 Kbit of flops on the large build.
