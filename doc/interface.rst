@@ -567,7 +567,7 @@ Element *i* of an access at EEW *e* is at the following virtual address:
    * - Indexed, ordered or unordered
      - ``rs1 + index[i]``, the index being element *i* of ``vs2`` at the index EEW, zero-extended to 64 bits
 
-Addresses wrap at 64 bits. Elements need not be aligned. An element that crosses a page boundary is split, and each part is translated and checked on its own. Masked-off elements and elements outside ``vstart`` to ``vl`` access no memory and cannot fault, so a fully masked access sends nothing to memory. Whole-register accesses ignore ``vtype`` and are unmasked. Segment accesses are not executed yet.
+Addresses wrap at 64 bits. Elements need not be aligned. An element that crosses a page boundary is split, and each part is translated and checked on its own. Masked-off elements and elements outside ``vstart`` to ``vl`` access no memory and cannot fault, so a fully masked access sends nothing to memory. Whole-register accesses ignore ``vtype`` and are unmasked.
 
 The first fault in element order ends the instruction. Its ``vstart`` is the faulting element, and ``tval`` is the faulting address, which is the first byte on the new page when the faulting part of a split element starts there. A fault-only-first load that faults past element 0 responds with the trimmed ``vl`` and no trap.
 
@@ -620,14 +620,14 @@ The unit executes the following instructions today. Every other legal Zve64x ins
      - Instructions
      - Forms
    * - Unit-stride loads
-     - ``vle8.v``, ``vle16.v``, ``vle32.v``, ``vle64.v``
-     - masked or unmasked, ``nf`` = 0
+     - ``vle8.v``, ``vle16.v``, ``vle32.v``, ``vle64.v``, ``vlseg2e8.v`` to ``vlseg8e64.v``
+     - masked or unmasked, ``nf`` = 0 to 7
    * - Unit-stride stores
-     - ``vse8.v``, ``vse16.v``, ``vse32.v``, ``vse64.v``
-     - masked or unmasked, ``nf`` = 0
+     - ``vse8.v``, ``vse16.v``, ``vse32.v``, ``vse64.v``, ``vsseg2e8.v`` to ``vsseg8e64.v``
+     - masked or unmasked, ``nf`` = 0 to 7
    * - Fault-only-first loads
-     - ``vle8ff.v``, ``vle16ff.v``, ``vle32ff.v``, ``vle64ff.v``
-     - masked or unmasked, ``nf`` = 0
+     - ``vle8ff.v`` to ``vle64ff.v``, ``vlseg2e8ff.v`` to ``vlseg8e64ff.v``
+     - masked or unmasked, ``nf`` = 0 to 7
    * - Whole-register loads and stores
      - ``vl1re8.v`` to ``vl8re64.v``, ``vs1r.v`` to ``vs8r.v``
      - every register count
@@ -635,11 +635,13 @@ The unit executes the following instructions today. Every other legal Zve64x ins
      - ``vlm.v``, ``vsm.v``
      -
    * - Strided loads and stores
-     - ``vlse8.v`` to ``vlse64.v``, ``vsse8.v`` to ``vsse64.v``
-     - masked or unmasked, ``nf`` = 0
+     - ``vlse8.v`` to ``vlse64.v``, ``vsse8.v`` to ``vsse64.v``, and their segment forms
+       ``vlsseg*``, ``vssseg*``
+     - masked or unmasked, ``nf`` = 0 to 7
    * - Indexed loads and stores
-     - ``vluxei*.v``, ``vloxei*.v``, ``vsuxei*.v``, ``vsoxei*.v``, index EEW 8 to 64
-     - masked or unmasked, ``nf`` = 0
+     - ``vluxei*.v``, ``vloxei*.v``, ``vsuxei*.v``, ``vsoxei*.v``, index EEW 8 to 64, and their
+       segment forms ``vluxseg*``, ``vloxseg*``, ``vsuxseg*``, ``vsoxseg*``
+     - masked or unmasked, ``nf`` = 0 to 7
    * - Add and subtract
      - ``vadd``, ``vsub``, ``vrsub``
      - .vv, .vx, .vi where RVV defines them

@@ -252,13 +252,14 @@ switched on by one line once its execution is built. These are on today:
   unordered) loads and stores with one field,
 * ``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``:
   whole-register, mask and fault-only-first accesses,
+* ``ENABLE_SEGMENT``: the segment forms (two to eight fields) of the
+  unit-stride, fault-only-first, strided and indexed accesses,
 * ``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
   ``ENABLE_MASK_PREFIX`` and ``ENABLE_WHOLE_MOVE``: vrgather, vrgatherei16,
   the slides, vcompress, every reduction, vcpop.m, vfirst.m, vmsbf.m,
   vmsif.m, vmsof.m, viota.m and the whole-register moves.
 
-The others are off: ``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND`` and
-``ENABLE_SEGMENT``.
+The others are off: ``ENABLE_WIDEN_NARROW`` and ``ENABLE_EXTEND``.
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set
@@ -376,9 +377,5 @@ Known issues
 * The random tests check only the enabled instructions micro-op by micro-op.
   The other classes are checked for legality by random tests and for shape by
   the directed cases of ``tb_seq_rename`` alone.
-* The load-store unit must read the index and field registers of a micro-op
-  from ``pgroup`` and pin the field registers of a segment store until it
-  drains, as it pins ``src3`` today. It does neither yet, because indexed and
-  segment accesses are not built.
 * The path from ``uop_out.ready`` to the queue pop has no skid buffer, so
   the ready of rename reaches the decode register enables in one cycle.

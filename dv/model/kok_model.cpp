@@ -552,7 +552,6 @@ Response Model::exec_memory(const Dispatch& d) {
   const bool first_only = mop == 0 && umop == 0x10;
 
   // implemented list
-  if (!full_isa_ && !(fields == 1 || whole)) return illegal(d);
   if (mop == 0 && umop != 0 && !whole && !mask_access && !(first_only && !store)) {
     return illegal(d);
   }

@@ -372,7 +372,7 @@ void test_illegal(unsigned vlen) {
 
   // legal RVV, not implemented by the unit
   const uint32_t unimplemented[] = {
-      vle(32, 6, true) | (1u << 29),           // vlseg2e32.v
+      opv(0x31, true, 2, 4, OPMVV, 6),         // vwadd.vv
   };
   for (uint32_t insn : unimplemented) {
     d = dispatch(insn, vtype(32, 0), 4);

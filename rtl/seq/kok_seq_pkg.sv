@@ -110,7 +110,7 @@ package kok_seq_pkg;
   localparam logic ENABLE_WHOLE_MOVE = 1'b1;  // vmv<nr>r.v
   localparam logic ENABLE_STRIDED = 1'b1;  // vlse, vsse
   localparam logic ENABLE_INDEXED = 1'b1;  // vluxei, vloxei, vsuxei, vsoxei
-  localparam logic ENABLE_SEGMENT = 1'b0;  // more than one field
+  localparam logic ENABLE_SEGMENT = 1'b1;  // more than one field
   localparam logic ENABLE_WHOLE_MEMORY = 1'b1;  // vl<nr>re, vs<nr>r
   localparam logic ENABLE_MASK_MEMORY = 1'b1;  // vlm, vsm
   localparam logic ENABLE_FAULT_FIRST = 1'b1;  // vle<eew>ff

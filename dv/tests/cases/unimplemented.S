@@ -26,7 +26,6 @@ TEST_BEGIN
   vsub.vv v10, v10, v2
   vse32.v v10, (s2)
   addi s2, s2, 256
-  vlseg2e32.v v6, (a0)
   vwmaccu.vv v8, v2, v4
   vdivu.vv v6, v2, v4
   vsaddu.vv v6, v2, v4

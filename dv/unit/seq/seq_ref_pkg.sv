@@ -738,10 +738,10 @@ package seq_ref_pkg;
     return (mul8 <= 8) ? 0 : $clog2(mul8 / 8);
   endfunction
 
-  // Memory accesses with one field, and whole-register accesses, whose nf counts registers.
+  // Every memory access, segments included.
   function automatic bit ref_implemented(dispatch_t in);
     if (!is_mem(in)) return arith_op(arith_entry(in).name, in.insn[25]) != OP_ILLEGAL;
-    return in.insn[31:29] == 3'd0 || (in.insn[27:26] == 2'd0 && in.insn[24:20] == 5'h08);
+    return 1;
   endfunction
 
   // ACCESS CLASSES
@@ -773,8 +773,26 @@ package seq_ref_pkg;
     endcase
   endfunction
 
+  // Segments of one store micro-op: the largest power of two whose element
+  // parts fit half the store address queue, with fields rounded up to a
+  // power of two and two parts per element wider than a byte, within one
+  // data register and one index register.
+  function automatic int store_range(int fields, int data_eew, int index_eew, bit indexed,
+                                     int data_regs);
+    int parts = 1;
+    int range = 1;
+    while (parts < fields) parts *= 2;
+    if (data_eew > 8) parts *= 2;
+    while (2 * range * parts <= STORE_QUEUE / 2) range *= 2;
+    if (range > VLEN / data_eew) range = VLEN / data_eew;
+    if (indexed && range > VLEN / index_eew) range = VLEN / index_eew;
+    // eight micro-ops at most
+    while (data_regs * (VLEN / data_eew) / range > 8) range *= 2;
+    return range;
+  endfunction
+
   // MEMORY MICRO-OPS
-  // Called only for legal accesses with one field.
+  // Called only for legal accesses.
   function automatic void memory_uops(dispatch_t in, ref uop_t list[$]);
     uop_t u;
     bit store = in.insn[6:0] == 7'b0100111;
@@ -790,6 +808,10 @@ package seq_ref_pkg;
     bit mask_access = mop == 0 && lumop == 11;
     bit fault_first = mop == 0 && lumop == 16;
     int registers = in.insn[31:29] + 1;
+    int fields = (mop == 0 && lumop == 8) ? 1 : in.insn[31:29] + 1;
+    int regs;
+    int range;
+    int ranges;
     int width_eew;
     int data_eew;
     int data_mul;
@@ -818,8 +840,24 @@ package seq_ref_pkg;
     if (whole) evl = registers * per_reg;
     if (mask_access) evl = (in.vl + 7) / 8;
     index_shift = log2_regs(index_mul) - log2_regs(data_mul);
+    regs = count;
+    range = per_reg;
+    ranges = 1;
+    if (fields > 1) begin
+      if (store) begin
+        range  = store_range(fields, data_eew, width_eew, indexed, regs);
+        ranges = per_reg / range;
+        count  = regs * ranges;
+      end else begin
+        count = fields * regs;
+      end
+    end
 
     for (int k = 0; k < count; k++) begin
+      int position;
+      int field;
+      position = (fields > 1 && store) ? k / ranges : k % regs;
+      field = (fields > 1 && !store) ? k / regs : 0;
       u = '0;
       u.op = store ? OP_STORE : OP_LOAD;
       u.unit = UNIT_MEM;
@@ -835,7 +873,12 @@ package seq_ref_pkg;
       u.src_eew = eew_code(indexed ? width_eew : data_eew);
       u.vl = VL_W'(evl);
       u.vstart = VL_W'(in.vstart);
-      u.elem_base = VL_W'(k * per_reg);
+      u.elem_base = VL_W'(position * per_reg + (k % ranges) * range);
+      if (fields > 1 && store && evl > position * per_reg + (k % ranges + 1) * range) begin
+        u.vl = VL_W'(position * per_reg + (k % ranges + 1) * range);
+      end
+      u.fields = (fields > 1) ? 3'(fields - 1) : 3'd0;
+      u.field = 3'(field);
       u.vxrm = vxrm_e'(in.vxrm);
       u.mask_valid = !vm;
       u.use_scalar = 1;
@@ -849,27 +892,36 @@ package seq_ref_pkg;
       u.resp_kind = RESP_DONE;
 
       // index registers of the elements of data register k
-      if (indexed) begin
+      if (indexed && fields > 1 && store) begin
+        // the one index register of the range
+        u.src1_valid = 1;
+        u.src1 = AREG_W'(s2 + (int'(u.elem_base) * width_eew) / VLEN);
+      end else if (indexed) begin
         u.src1_valid = 1;
         u.group_valid = 1;
         if (index_shift > 0) begin
-          u.group_base  = AREG_W'(s2 + (k << index_shift));
+          u.group_base  = AREG_W'(s2 + (position << index_shift));
           u.group_count = (UOP_IDX_W + 1)'(1 << index_shift);
         end else begin
-          u.group_base  = AREG_W'(s2 + (k >> -index_shift));
+          u.group_base  = AREG_W'(s2 + (position >> -index_shift));
           u.group_count = 1;
         end
         u.src1 = u.group_base;
       end
 
-      if (store) begin
+      if (store && fields > 1) begin
+        // every field register of the range, EMUL apart
+        u.group_valid = 1;
+        u.group_base = AREG_W'(d + position);
+        u.group_count = (UOP_IDX_W + 1)'((fields - 1) * regs + 1);
+      end else if (store) begin
         u.src3_valid = 1;
         u.src3 = AREG_W'(d + k);
       end else begin
         u.dst_valid = 1;
-        u.dst = AREG_W'(d + k);
-        u.old_valid = !vm || mask_access || data_mul < 8 || in.vstart > k * per_reg ||
-            evl < (k + 1) * per_reg;
+        u.dst = AREG_W'(d + field * regs + position);
+        u.old_valid = !vm || mask_access || data_mul < 8 || in.vstart > position * per_reg ||
+            evl < (position + 1) * per_reg;
       end
       list.push_back(u);
     end
