@@ -213,36 +213,36 @@ begin
   return false;
 end;
 
--- Victim candidates: lines not pinned by a hit read or a store update.
--- The first choice is the lowest invalid line, else the least recently
--- used line whose temporal bit is clear, else the least recently used one.
--- The second is any other candidate, which at two lines is the next one in
--- the same order.
-function candidate(s: slot_t): boolean;
+-- Victim candidates: lines not pinned by a hit read or a store update,
+-- other than the line that a fill installs in this cycle. The first choice
+-- is the lowest invalid line, else the least recently used line whose
+-- temporal bit is clear, else the least recently used one. The second is
+-- any other candidate, which at two lines is the next one in the same order.
+function candidate(s: slot_t; skip: slot_pick_t): boolean;
 begin
-  return !(read_valid & read_slot = s) & !(update_valid & update_slot = s);
+  return !(read_valid & read_slot = s) & !(update_valid & update_slot = s) & s != skip;
 end;
 
-function first_choice(): slot_pick_t;
+function first_choice(skip: slot_pick_t): slot_pick_t;
 begin
   for s: slot_t do
-    if candidate(s) & !slots[s].valid then return s; endif;
+    if candidate(s, skip) & !slots[s].valid then return s; endif;
   endfor;
-  if candidate(lru) & !slots[lru].temporal then return lru; endif;
+  if candidate(lru, skip) & !slots[lru].temporal then return lru; endif;
   for s: slot_t do
-    if candidate(s) & !slots[s].temporal then return s; endif;
+    if candidate(s, skip) & !slots[s].temporal then return s; endif;
   endfor;
-  if candidate(lru) then return lru; endif;
+  if candidate(lru, skip) then return lru; endif;
   for s: slot_t do
-    if candidate(s) then return s; endif;
+    if candidate(s, skip) then return s; endif;
   endfor;
   return SLOTS;
 end;
 
-function second_choice(first: slot_pick_t): slot_pick_t;
+function second_choice(first: slot_pick_t; skip: slot_pick_t): slot_pick_t;
 begin
   for s: slot_t do
-    if candidate(s) & s != first then return s; endif;
+    if candidate(s, skip) & s != first then return s; endif;
   endfor;
   return SLOTS;
 end;
@@ -355,7 +355,6 @@ var
   install: slot_pick_t;
   install_wanted: boolean;
   no_allocate: boolean;
-  freed: boolean;
   target: wait_pick_t;
   first: slot_pick_t;
   second: slot_pick_t;
@@ -442,8 +441,8 @@ begin
 
   -- INSTALL
   -- The fill takes the registered first choice unless this cycle's lookup
-  -- hit, store hit, hit read or last install uses it, then the second
-  -- choice, else it waits. With no candidate at all it does not allocate.
+  -- hit, store hit or hit read uses it, then the second choice, else it
+  -- waits. With no candidate at all it does not allocate.
   -- A store update owns the line RAM write port.
   install := SLOTS;
   install_wanted := false;
@@ -460,11 +459,11 @@ begin
         fill_starved := true;
       else
         if victim_first != hit_slot & victim_first != store_hit
-           & !(read_valid & read_slot = victim_first) & victim_first != last_install then
+           & !(read_valid & read_slot = victim_first) then
           install := victim_first;
         elsif victim_second < SLOTS then
           if victim_second != hit_slot & victim_second != store_hit
-             & !(read_valid & read_slot = victim_second) & victim_second != last_install then
+             & !(read_valid & read_slot = victim_second) then
             install := victim_second;
           endif;
         endif;
@@ -473,8 +472,13 @@ begin
   endif;
 
   -- UPDATE LINES
-  first := first_choice();
-  second := second_choice(first);
+  -- The next choices are made from the state before this cycle's updates,
+  -- less the line installed now.
+  assert install = SLOTS | install != last_install
+    "a fill replaced the line installed in the cycle before";
+  -- consecutive install cover, added at two buffer lines
+  first := first_choice(install);
+  second := second_choice(first, install);
   if look_go & hit_slot < SLOTS then
     lru := (hit_slot + 1) % SLOTS;
     touch_slot(hit_slot, program[look_op].mask);
@@ -508,7 +512,6 @@ begin
   victim_second := second;
 
   -- FILL RESPONSE AND MSHR RELEASE
-  freed := false;
   if fill_sends then
     check_load(waiter, mshrs[delivering].data);
     mshrs[delivering].waiters[waiter] := false;
@@ -521,7 +524,6 @@ begin
       undefine mshrs[delivering];
       mshrs[delivering].state := M_FREE;
       delivering := MSHRS;
-      freed := true;
     endif;
   endif;
 
@@ -537,8 +539,9 @@ begin
   endif;
 
   -- POP
-  -- A popped MSHR closes to joins. It starts delivering next cycle.
-  if delivering = MSHRS & !freed & completed_count > 0 then
+  -- A popped MSHR closes to joins. It starts delivering next cycle, so
+  -- fills that finish in one cycle install in consecutive cycles.
+  if delivering = MSHRS & completed_count > 0 then
     delivering := completed[0];
     mshrs[completed[0]].state := M_DELIVER;
     mshrs[completed[0]].joinable := false;

@@ -20,9 +20,16 @@ PASS_OVER_COVER = (
     "      install != lru & slots[install].valid & slots[lru].valid & slots[lru].temporal;\n",
 )
 
+# With one buffer line a fill can never take the line installed in the cycle
+# before, so only the two-line model can cover back-to-back installs.
+CONSECUTIVE_COVER = (
+    "  -- consecutive install cover, added at two buffer lines\n",
+    "  cover \"fills install in consecutive cycles\" install < SLOTS & last_install < SLOTS;\n",
+)
+
 MODELS = {
     "kok_messages": ("kok_messages", {}, []),
-    "kok_lookup": ("kok_lookup", {}, []),
+    "kok_lookup": ("kok_lookup", {}, [CONSECUTIVE_COVER]),
     "kok_lookup_one_line": ("kok_lookup", {"SLOTS": "1"}, []),
     "kok_lookup_three_lines": ("kok_lookup", {"LINES": "3"}, [PASS_OVER_COVER]),
 }
@@ -54,6 +61,10 @@ PLANTED = [
      "      elsif update_valid then\n        fill_starved := true;",
      "      elsif false then\n        fill_starved := true;",
      "store update landed on another line"),
+    ("kok_lookup", "victim-keeps-installed-line",
+     "  first := first_choice(install);",
+     "  first := first_choice(SLOTS);",
+     "a fill replaced the line installed in the cycle before"),
     ("kok_lookup", "store-passes-waiting-load",
      "    store_go := !mshr_of_line(line) & !wait_of_line(line)",
      "    store_go := !mshr_of_line(line)",

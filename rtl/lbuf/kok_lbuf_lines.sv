@@ -63,7 +63,9 @@ module kok_lbuf_lines
 );
 
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
-  localparam int unsigned PICKS = 4;
+  localparam int unsigned OFFERED = 2;  // first and second choice
+  localparam int unsigned RANKS = OFFERED + 1;
+  localparam int unsigned POOL_MIN = BUFFER_LINES / 4;  // nontemporal lines kept for new fills
   localparam int unsigned AGE_MISSES = 2 * BUFFER_LINES;  // aging steps without a hit
   localparam int unsigned AGE_W = $clog2(AGE_MISSES + 1);
 
@@ -83,8 +85,6 @@ module kok_lbuf_lines
   // victim picks from the previous cycle
   mask_t first_q;
   mask_t second_q;
-  logic last_fill_q;
-  logic [IDX_W-1:0] last_fill_idx_q;
 
   function automatic logic [IDX_W-1:0] encode(mask_t onehot);
     logic [IDX_W-1:0] idx;
@@ -138,33 +138,104 @@ module kok_lbuf_lines
   assign fill_present = |fill_match;
 
   // VICTIM PRESELECTION
-  // Picks come from registered state only. The fill checks them against the
-  // lines that the lookups hit in its own cycle instead of waiting for pins.
+  // Candidates are ranked from registered state: invalid lines from the
+  // lowest index, then nontemporal and then temporal lines from the least
+  // recently used. The fill of this cycle takes at most one of the two lines
+  // offered now, so the next pair is the first two of the three best
+  // candidates other than that line. A stream of fills therefore never waits
+  // for the line it installed in the cycle before.
+  //
+  // While fewer than POOL_MIN lines are nontemporal, temporal lines rank
+  // ahead of them. Otherwise a buffer full of old temporal lines leaves new
+  // lines so few places that each is replaced before its second access can
+  // make it temporal, and no hot table could ever take over.
+  typedef enum logic [1:0] {
+    RANK_INVALID,
+    RANK_NONTEMPORAL,
+    RANK_TEMPORAL
+  } rank_class_e;
+
+  typedef logic [1:0] count_t;  // saturates at RANKS
+
+  logic [BUFFER_LINES-1:0][BUFFER_LINES-1:0] older;
+  rank_class_e rank_class[BUFFER_LINES];
+  logic [BUFFER_LINES-1:0][BUFFER_LINES-1:0] ahead;  // ahead[i][j]: j goes before i
+  count_t rank[BUFFER_LINES];
+  logic [RANKS-1:0][BUFFER_LINES-1:0] ranked;
+  logic [OFFERED-1:0] ranked_first;
+  logic [OFFERED-1:0] ranked_second;
+  logic [OFFERED-1:0] taken;
   mask_t candidate;
-  mask_t free_first;
-  mask_t free_second;
-  logic [PICKS-1:0][BUFFER_LINES-1:0] pick_mask;
-  logic [PICKS-1:0][BUFFER_LINES-1:0] pick_onehot;
+  logic pool_short_q;  // registered to keep the count off the ranking path
   mask_t first_next;
   mask_t second_next;
+  logic first_ok;
+
+  function automatic count_t add_saturated(count_t a, count_t b);
+    logic [2:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > 3'(RANKS)) ? count_t'(RANKS) : count_t'(sum);
+  endfunction
+
+  // Candidates ahead of a line are counted in a balanced tree, so the
+  // ranking is as deep as one adder level per doubling of the lines.
+  function automatic count_t count_ahead(mask_t bits);
+    count_t level[BUFFER_LINES];
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) level[i] = count_t'(bits[i]);
+    for (int unsigned width = BUFFER_LINES; width > 1; width = width >> 1) begin
+      for (int unsigned i = 0; i < (width >> 1); i++) begin
+        level[i] = add_saturated(level[2*i], level[2*i+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic class_ahead(rank_class_e a, rank_class_e b);
+    if (a == RANK_INVALID || b == RANK_INVALID) return a == RANK_INVALID;
+    return pool_short_q ? a == RANK_TEMPORAL : a == RANK_NONTEMPORAL;
+  endfunction
 
   assign candidate = ~doomed & unpinned;
-  assign free_first = candidate & ~valid;
-  assign free_second = free_first & ~first_q;
-  assign pick_mask[0] = candidate & valid & ~temporal;
-  assign pick_mask[1] = candidate & valid;
-  assign pick_mask[2] = pick_mask[0] & ~first_q;
-  assign pick_mask[3] = pick_mask[1] & ~first_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) pool_short_q <= 1'b0;
+    else pool_short_q <= $countones(valid & ~temporal & ~doomed) < POOL_MIN;
+  end
 
   always_comb begin
-    if (free_first != '0) first_next = lowest(free_first);
-    else if (pick_mask[0] != '0) first_next = pick_onehot[0];
-    else first_next = pick_onehot[1];
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      if (!valid[i]) rank_class[i] = RANK_INVALID;
+      else if (temporal[i]) rank_class[i] = RANK_TEMPORAL;
+      else rank_class[i] = RANK_NONTEMPORAL;
+    end
 
-    if (free_second != '0) second_next = lowest(free_second);
-    else if (pick_mask[2] != '0) second_next = pick_onehot[2];
-    else second_next = pick_onehot[3];
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      for (int unsigned j = 0; j < BUFFER_LINES; j++) begin
+        if (j == i || !candidate[j]) ahead[i][j] = 1'b0;
+        else if (rank_class[j] != rank_class[i]) ahead[i][j] = class_ahead(rank_class[j], rank_class[i]);
+        else if (!valid[i]) ahead[i][j] = (j < i);
+        else ahead[i][j] = older[j][i];
+      end
+    end
+
+    for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+      rank[i] = count_ahead(ahead[i]);
+      for (int unsigned r = 0; r < RANKS; r++) ranked[r][i] = candidate[i] && rank[i] == count_t'(r);
+    end
   end
+
+  // The match against the offered pair is formed early, and only the late
+  // fill decision selects between the results.
+  always_comb begin
+    for (int unsigned r = 0; r < OFFERED; r++) begin
+      ranked_first[r]  = (ranked[r] & first_q) != '0;
+      ranked_second[r] = (ranked[r] & second_q) != '0;
+    end
+  end
+
+  assign taken = !fill_take ? '0 : first_ok ? ranked_first : ranked_second;
+  assign first_next = taken[0] ? ranked[1] : ranked[0];
+  assign second_next = (taken[0] || taken[1]) ? ranked[2] : ranked[1];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -178,7 +249,6 @@ module kok_lbuf_lines
 
   // VICTIM CHECK
   mask_t busy;
-  logic  first_ok;
   logic  second_ok;
 
   always_comb begin
@@ -187,11 +257,10 @@ module kok_lbuf_lines
     if (store_hit) busy = busy | store_match;
     if (read_done) busy = busy | decode(read_idx);
     if (fetch_valid) busy = busy | decode(fetch_idx);
-    if (last_fill_q) busy = busy | decode(last_fill_idx_q);
   end
 
   assign first_ok = (first_q != '0) && ((first_q & busy) == '0);
-  assign second_ok = (second_q != '0) && (second_q != first_q) && ((second_q & busy) == '0);
+  assign second_ok = (second_q != '0) && ((second_q & busy) == '0);
   assign victim_ok = first_ok || second_ok;
   assign victim_none = (first_q == '0);
   assign victim_idx = first_ok ? encode(first_q) : encode(second_q);
@@ -233,15 +302,12 @@ module kok_lbuf_lines
       doomed      <= '0;
       temporal    <= '0;
       fresh       <= '0;
-      last_fill_q <= 1'b0;
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i]   <= '0;
         touch[i] <= '0;
         age[i]   <= '0;
       end
     end else begin
-      last_fill_q <= fill_take;
-
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i] <= pin[i]
             + PIN_W'(load_take && load_idx == IDX_W'(i))
@@ -283,24 +349,19 @@ module kok_lbuf_lines
   end
 
   always_ff @(posedge clk) begin
-    if (fill_take) begin
-      tag[victim_idx] <= fill_line;
-      last_fill_idx_q <= victim_idx;
-    end
+    if (fill_take) tag[victim_idx] <= fill_line;
   end
 
   // RECENCY
-  kok_lbuf_lru #(
+  kok_lbuf_age #(
       .ENTRIES(BUFFER_LINES),
-      .TOUCHES(3),
-      .PICKS  (PICKS)
-  ) u_lru (
+      .TOUCHES(3)
+  ) u_age (
       .clk        (clk),
       .rst        (rst),
       .touch_valid({fill_take, store_take, load_take}),
       .touch_idx  ({victim_idx, store_idx, load_idx}),
-      .pick_mask  (pick_mask),
-      .pick_onehot(pick_onehot)
+      .older      (older)
   );
 
 endmodule

@@ -16,7 +16,9 @@ module kok_lbuf_lines_check
     input logic                    update_done,
     input logic [       IDX_W-1:0] update_idx,
     input logic                    fill_take,
-    input logic [       IDX_W-1:0] victim_idx
+    input logic [       IDX_W-1:0] victim_idx,
+    input logic [BUFFER_LINES-1:0] first_q,
+    input logic [BUFFER_LINES-1:0] second_q
 );
 
   logic duplicate;
@@ -45,6 +47,13 @@ module kok_lbuf_lines_check
   a_victim_unpinned :
   assert property (@(posedge clk) disable iff (rst) fill_take |-> pin[victim_idx] == '0);
 
+  a_victims_distinct :
+  assert property (@(posedge clk) disable iff (rst) (first_q & second_q) == '0);
+
+  a_victim_not_last_fill :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_take && $past(fill_take) |-> victim_idx != $past(victim_idx));
+
   a_pin_no_underflow :
   assert property (@(posedge clk) disable iff (rst)
       read_done && update_done && read_idx == update_idx |-> pin[read_idx] == 2'd2);
@@ -64,5 +73,7 @@ bind kok_lbuf_lines kok_lbuf_lines_check u_lines_check (
     .update_done(update_done),
     .update_idx (update_idx),
     .fill_take  (fill_take),
-    .victim_idx (victim_idx)
+    .victim_idx (victim_idx),
+    .first_q    (first_q),
+    .second_q   (second_q)
 );

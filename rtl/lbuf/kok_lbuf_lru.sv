@@ -1,4 +1,4 @@
-// Age matrix with least recently used picks over several candidate masks.
+// Least recently used picks over several candidate masks.
 module kok_lbuf_lru #(
     parameter  int unsigned ENTRIES = 32,
     parameter  int unsigned TOUCHES = 1,
@@ -13,34 +13,18 @@ module kok_lbuf_lru #(
     output logic [  PICKS-1:0][ENTRIES-1:0] pick_onehot
 );
 
-  // older[i][j] is set when entry i was used before entry j
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
-  logic [ENTRIES-1:0][ENTRIES-1:0] older_next;
 
-  // UPDATE
-  always_comb begin
-    older_next = older;
-    for (int unsigned t = 0; t < TOUCHES; t++) begin
-      if (touch_valid[t]) begin
-        for (int unsigned j = 0; j < ENTRIES; j++) begin
-          older_next[touch_idx[t]][j] = 1'b0;
-          older_next[j][touch_idx[t]] = 1'b1;
-        end
-      end
-    end
-    for (int unsigned i = 0; i < ENTRIES; i++) older_next[i][i] = 1'b0;
-  end
-
-  // Reset gives a total order so that every pick has exactly one winner.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int unsigned i = 0; i < ENTRIES; i++) begin
-        for (int unsigned j = 0; j < ENTRIES; j++) older[i][j] <= (i < j);
-      end
-    end else begin
-      older <= older_next;
-    end
-  end
+  kok_lbuf_age #(
+      .ENTRIES(ENTRIES),
+      .TOUCHES(TOUCHES)
+  ) u_age (
+      .clk        (clk),
+      .rst        (rst),
+      .touch_valid(touch_valid),
+      .touch_idx  (touch_idx),
+      .older      (older)
+  );
 
   // PICKS
   always_comb begin

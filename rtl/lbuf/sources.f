@@ -1,3 +1,4 @@
+rtl/lbuf/kok_lbuf_age.sv
 rtl/lbuf/kok_lbuf_lru.sv
 rtl/lbuf/kok_lbuf_wait.sv
 rtl/lbuf/kok_lbuf_lines.sv
