@@ -243,9 +243,14 @@ bits, MSHRs carry them for their joins, and the detection table holds the
 temporal bit of every evicted line. A miss of a line that the table marks
 nontemporal does not allocate, and before the program starts the table may
 hold the first operation's line either way. The victim is chosen a cycle
-ahead among lines that no hit read or store update pins: the lowest invalid
-line, else the least recently used line whose temporal bit is clear, else
-the least recently used one, with the other candidate as second choice.
+ahead among lines that no hit read or store update pins and that no fill
+installs in the same cycle: the lowest invalid line, else the least recently
+used line whose temporal bit is clear, else the least recently used one,
+with the other candidate as second choice. A completed MSHR is popped in the
+cycle the previous one is freed, so fills can install in consecutive cycles,
+which a cover requires at two buffer lines. The minimum of nontemporal lines
+in the victim order is a quarter of the buffer, which is zero at these sizes,
+so the model leaves it out.
 
 It runs at three sizes. With two buffer lines and two memory lines a fill
 never has to evict a held line, so ``kok_lookup_one_line`` runs the same
