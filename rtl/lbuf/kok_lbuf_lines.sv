@@ -138,17 +138,14 @@ module kok_lbuf_lines
   assign fill_present = |fill_match;
 
   // VICTIM PRESELECTION
-  // Candidates are ranked from registered state: invalid lines from the
-  // lowest index, then nontemporal and then temporal lines from the least
-  // recently used. The fill of this cycle takes at most one of the two lines
+  // Candidates are ranked from registered state, which does not show the
+  // install of this cycle yet. The fill takes at most one of the two lines
   // offered now, so the next pair is the first two of the three best
-  // candidates other than that line. A stream of fills therefore never waits
-  // for the line it installed in the cycle before.
+  // candidates other than that line, and back-to-back fills never wait.
   //
-  // While fewer than POOL_MIN lines are nontemporal, temporal lines rank
-  // ahead of them. Otherwise a buffer full of old temporal lines leaves new
-  // lines so few places that each is replaced before its second access can
-  // make it temporal, and no hot table could ever take over.
+  // Temporal lines rank first while fewer than POOL_MIN lines are
+  // nontemporal. Otherwise a buffer of stale temporal lines leaves new lines
+  // so few places that each is replaced before its second access.
   typedef enum logic [1:0] {
     RANK_INVALID,
     RANK_NONTEMPORAL,
@@ -190,9 +187,9 @@ module kok_lbuf_lines
     return level[0];
   endfunction
 
-  function automatic logic class_ahead(rank_class_e a, rank_class_e b);
+  function automatic logic class_ahead(rank_class_e a, rank_class_e b, logic pool_short);
     if (a == RANK_INVALID || b == RANK_INVALID) return a == RANK_INVALID;
-    return pool_short_q ? a == RANK_TEMPORAL : a == RANK_NONTEMPORAL;
+    return pool_short ? a == RANK_TEMPORAL : a == RANK_NONTEMPORAL;
   endfunction
 
   assign candidate = ~doomed & unpinned;
@@ -212,7 +209,8 @@ module kok_lbuf_lines
     for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
       for (int unsigned j = 0; j < BUFFER_LINES; j++) begin
         if (j == i || !candidate[j]) ahead[i][j] = 1'b0;
-        else if (rank_class[j] != rank_class[i]) ahead[i][j] = class_ahead(rank_class[j], rank_class[i]);
+        else if (rank_class[j] != rank_class[i])
+          ahead[i][j] = class_ahead(rank_class[j], rank_class[i], pool_short_q);
         else if (!valid[i]) ahead[i][j] = (j < i);
         else ahead[i][j] = older[j][i];
       end
@@ -220,7 +218,8 @@ module kok_lbuf_lines
 
     for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
       rank[i] = count_ahead(ahead[i]);
-      for (int unsigned r = 0; r < RANKS; r++) ranked[r][i] = candidate[i] && rank[i] == count_t'(r);
+      for (int unsigned r = 0; r < RANKS; r++)
+      ranked[r][i] = candidate[i] && rank[i] == count_t'(r);
     end
   end
 
@@ -298,10 +297,10 @@ module kok_lbuf_lines
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid       <= '0;
-      doomed      <= '0;
-      temporal    <= '0;
-      fresh       <= '0;
+      valid    <= '0;
+      doomed   <= '0;
+      temporal <= '0;
+      fresh    <= '0;
       for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
         pin[i]   <= '0;
         touch[i] <= '0;

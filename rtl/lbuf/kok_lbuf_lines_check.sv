@@ -51,8 +51,11 @@ module kok_lbuf_lines_check
   assert property (@(posedge clk) disable iff (rst) (first_q & second_q) == '0);
 
   a_victim_not_last_fill :
-  assert property (@(posedge clk) disable iff (rst)
-      fill_take && $past(fill_take) |-> victim_idx != $past(victim_idx));
+  assert property (@(posedge clk) disable iff (rst) fill_take && $past(
+      fill_take
+  ) |-> victim_idx != $past(
+      victim_idx
+  ));
 
   a_pin_no_underflow :
   assert property (@(posedge clk) disable iff (rst)
