@@ -51,11 +51,13 @@ Submodules
    * - ``kok_lbuf_wait``
      - Wait buffer for load requests that step aside from the lookup stage
    * - ``kok_lbuf_lines``
-     - Tags, valid and doomed bits, pin counts, touch bitmaps, temporal bits, aging counters, victim preselection
+     - Tags, valid and doomed bits, pin counts, touch bitmaps, temporal bits, aging counters, victim ranking and preselection
    * - ``kok_lbuf_data``
      - Line data RAM, hit reads, and the read-modify-write stages of store updates
+   * - ``kok_lbuf_age``
+     - Age matrix that orders entries by their last use
    * - ``kok_lbuf_lru``
-     - Age matrix and least recently used picks, used by the lines, the detection table and the wait buffer
+     - Least recently used picks over an age matrix, used by the detection table and the wait buffer
    * - ``kok_lbuf_detect``
      - Detection table
    * - ``kok_lbuf_mshr``
@@ -169,7 +171,21 @@ Note that a fresh line touched by two requests of one stream, such as a gather o
 Victim choice and aging
 -----------------------
 
-Victim selection runs a cycle ahead from registered state. Among lines that are unpinned and not waiting to be dropped, the first choice is the lowest invalid line, else the least recently used line with its temporal bit clear, else the least recently used line. A second choice is picked the same way with the previous first choice masked out. In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit, the line being fetched by a store, and the line installed in the previous cycle. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install.
+Victim selection runs a cycle ahead from registered state. Lines that are unpinned and not waiting to be dropped are candidates, and they are ranked in this order:
+
+- invalid lines, lowest index first;
+- valid lines with the temporal bit clear, least recently used first;
+- valid lines with the temporal bit set, least recently used first.
+
+While fewer than ``POOL_MIN`` = ``BUFFER_LINES`` / 4 - 1 valid lines that are not waiting to be dropped have their temporal bit clear, the last two groups swap, so the least recently used temporal line goes first. ``POOL_MIN`` is 7 on the large build. On the small build it is 1, and the swap changes nothing there. The count is registered, so the swap follows the line state by one cycle.
+
+The first two candidates are offered as the first and second choice of the next cycle. The fill of the current cycle can take one of the lines offered now, and the ranking does not see that install yet. The ranking therefore keeps a third candidate, and the next pair is the first two of the three that differ from the line taken now. Only that select waits for the install decision.
+
+In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit and the line being fetched by a store. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install. A stream of fills never meets the line installed in the cycle before, so it installs one line per cycle.
+
+The pool minimum exists for a buffer full of temporal lines that are no longer used. Without it, every new line goes to the one or two nontemporal places and is replaced a cycle or two after its install, before a second access can make it temporal. A new hot table whose lines are each touched once per pass then never becomes temporal. Its lines come back only after more evictions than the detection table holds, so their misses are not aging steps either (see below), and the old lines keep their temporal bits. With seven places a new line stays for seven fills, long enough for the next access of a hot line at 40-cycle latency. Without the pool minimum, ``hot_table_aged`` measured 0.0% on the large build. Before fills streamed at one per cycle, the victim waits delayed deliveries enough that the second access joined the read instead, which hid the problem. The small build passes ``hot_table_aged`` without a pool minimum, because its six hot lines come back every 12 requests, within the 40-cycle read, so the second access joins the read.
+
+``POOL_MIN`` is one less than the quarter of the buffer that the 24-line hot table of the hot-table target leaves free. With a full quarter, every refill of an evicted hot line leaves the pool one line short, so the next fill evicts another hot line and the misses never stop. With that size the small build's top-level ``hot_table`` program measured 0.941 and 0.945 in regions 22 and 23.
 
 Pins last from the lookup to the read stage of a hit and from the store stage to the merge stage of a store, so at most three lines are pinned at once. A fill can therefore find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle, and then it is delivered without allocating (the ``all_pinned`` event). That window is two cycles long, and no fill reaches it in the unit tests, because an invalidation of every line also stops every outstanding MSHR from allocating.
 
@@ -377,7 +393,8 @@ Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-- A fill whose two preselected victims are both busy waits a cycle instead of trying a third line. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. This mostly follows a fill that took its second choice, because the next first choice is usually the line just taken. It happened to 16, 1,769, 1,473 and 27 of about 4,100 fills in the large build's ``hot_table``, ``hot_table_runs``, ``hot_table_gathers`` and ``hot_table_aged`` tests (seed 1), and it limits the rate at which a stream of fills installs lines.
+- A fill whose two choices are both in use by a hit or a store update in the install cycle waits a cycle instead of taking the third candidate. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. No fill waited in the four hot-table tests of ``make unit-lbuf`` on either build (seed 1). The ``pin_pressure`` test, which hits and updates twice the buffer at short latency, had 6 such cycles on the large build and 18 on the small one.
+- During a stream of misses the pool minimum leaves temporal lines at most 25 of the 32 lines of the large build. A larger hot table gathered alongside sparse misses loses its least recently used lines to the pool.
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
 - A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.

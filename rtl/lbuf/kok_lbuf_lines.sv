@@ -65,7 +65,10 @@ module kok_lbuf_lines
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
   localparam int unsigned OFFERED = 2;  // first and second choice
   localparam int unsigned RANKS = OFFERED + 1;
-  localparam int unsigned POOL_MIN = BUFFER_LINES / 4;  // nontemporal lines kept for new fills
+  // Nontemporal lines kept for new fills. One less than a quarter, because a
+  // pool as large as the room beside a three-quarter hot table makes every
+  // refill of a hot line evict another.
+  localparam int unsigned POOL_MIN = BUFFER_LINES / 4 - 1;
   localparam int unsigned AGE_MISSES = 2 * BUFFER_LINES;  // aging steps without a hit
   localparam int unsigned AGE_W = $clog2(AGE_MISSES + 1);
 
