@@ -248,9 +248,10 @@ installs in the same cycle: the lowest invalid line, else the least recently
 used line whose temporal bit is clear, else the least recently used one,
 with the other candidate as second choice. A completed MSHR is popped in the
 cycle the previous one is freed, so fills can install in consecutive cycles,
-which a cover requires at two buffer lines. The minimum of nontemporal lines
-in the victim order is a quarter of the buffer, which is zero at these sizes,
-so the model leaves it out.
+which a cover requires at two buffer lines. The model leaves out the minimum
+of nontemporal lines in the victim order and the one-cycle hold of a
+temporal choice after a nontemporal install. Both only delay or reorder
+installs and never let a fill take a line in use.
 
 It runs at three sizes. With two buffer lines and two memory lines a fill
 never has to evict a held line, so ``kok_lookup_one_line`` runs the same
