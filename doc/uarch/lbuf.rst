@@ -181,11 +181,13 @@ While fewer than ``POOL_MIN`` = ``BUFFER_LINES`` / 4 - 1 valid lines that are no
 
 The first two candidates are offered as the first and second choice of the next cycle. The fill of the current cycle can take one of the lines offered now, and the ranking does not see that install yet. The ranking therefore keeps a third candidate, and the next pair is the first two of the three that differ from the line taken now. Only that select waits for the install decision.
 
-In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit and the line being fetched by a store. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install. A stream of fills never meets the line installed in the cycle before, so it installs one line per cycle.
+In the install cycle both choices are compared against the line hit by the lookup stage, the line hit by the store stage, the line being read for a hit and the line being fetched by a store. The fill takes the first choice that matches none of them. When both match, the fill waits a cycle. The waiting requests have their data by then, because responses never wait for the install. A stream of fills never meets the line installed in the cycle before, so it installs one line per cycle while at least two nontemporal lines are candidates.
 
 The pool minimum exists for a buffer full of temporal lines that are no longer used. Without it, every new line goes to the one or two nontemporal places and is replaced a cycle or two after its install, before a second access can make it temporal. A new hot table whose lines are each touched once per pass then never becomes temporal. Its lines come back only after more evictions than the detection table holds, so their misses are not aging steps either (see below), and the old lines keep their temporal bits. With seven places a new line stays for seven fills, long enough for the next access of a hot line at 40-cycle latency. Without the pool minimum, ``hot_table_aged`` measured 0.0% on the large build. Before fills streamed at one per cycle, the victim waits delayed deliveries enough that the second access joined the read instead, which hid the problem. The small build passes ``hot_table_aged`` without a pool minimum, because its six hot lines come back every 12 requests, within the 40-cycle read, so the second access joins the read.
 
-``POOL_MIN`` is one less than the quarter of the buffer that the 24-line hot table of the hot-table target leaves free. With a full quarter, every refill of an evicted hot line leaves the pool one line short, so the next fill evicts another hot line and the misses never stop. With that size the small build's top-level ``hot_table`` program measured 0.941 and 0.945 in regions 22 and 23.
+``POOL_MIN`` is one less than the quarter of the buffer that the 24-line hot table of the hot-table target leaves free. With a full quarter, a refill of an evicted hot line would leave the pool one line short, so the next fill would evict another hot line and the misses would never stop. This size was chosen by that reasoning, and the full quarter was not measured on the large build.
+
+In the install cycle the ranking still shows the line being taken as a free nontemporal line. When that line was the last nontemporal candidate, or the one ranked ahead of the other choice, the next pair can name a temporal line although the pool still has room. While the pool minimum is met, a temporal choice offered in the cycle after a fill took a nontemporal line is therefore held for that cycle, and a fill that finds nothing else waits instead. Without this hold, a nontemporal first choice busy with a hit sent the fill to the least recently used hot line, and the small build's top-level ``hot_table`` program measured 0.941 and 0.945 in regions 22 and 23. The hold lasts one cycle because no fill takes a line while it waits, so it cannot stall a fill for longer.
 
 Pins last from the lookup to the read stage of a hit and from the store stage to the merge stage of a store, so at most three lines are pinned at once. A fill can therefore find no candidate only just after an invalidation of every line, while the invalidated lines wait to be dropped one per cycle, and then it is delivered without allocating (the ``all_pinned`` event). That window is two cycles long, and no fill reaches it in the unit tests, because an invalidation of every line also stops every outstanding MSHR from allocating.
 

@@ -165,6 +165,9 @@ module kok_lbuf_lines
   logic [OFFERED-1:0] ranked_first;
   logic [OFFERED-1:0] ranked_second;
   logic [OFFERED-1:0] taken;
+  logic [RANKS-1:0] ranked_temporal;
+  logic first_held_q;  // temporal choice just after a nontemporal install
+  logic second_held_q;
   mask_t candidate;
   logic pool_short_q;  // registered to keep the count off the ranking path
   mask_t first_next;
@@ -233,19 +236,36 @@ module kok_lbuf_lines
       ranked_first[r]  = (ranked[r] & first_q) != '0;
       ranked_second[r] = (ranked[r] & second_q) != '0;
     end
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      ranked_temporal[r] = (ranked[r] & valid & temporal) != '0;
+    end
   end
 
   assign taken = !fill_take ? '0 : first_ok ? ranked_first : ranked_second;
   assign first_next = taken[0] ? ranked[1] : ranked[0];
   assign second_next = (taken[0] || taken[1]) ? ranked[2] : ranked[1];
 
+  // The ranking shows a nontemporal line taken now as still free, so it may
+  // offer a temporal line next although the line just installed is
+  // nontemporal. Such a temporal choice is held for that one cycle, and the
+  // fill waits instead of evicting a line that is in use.
+  logic took_nontemporal;
+
+  assign took_nontemporal = !pool_short_q
+      && ((taken[0] && !ranked_temporal[0]) || (taken[1] && !ranked_temporal[1]));
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      first_q  <= '0;
-      second_q <= '0;
+      first_q       <= '0;
+      second_q      <= '0;
+      first_held_q  <= 1'b0;
+      second_held_q <= 1'b0;
     end else begin
-      first_q  <= first_next;
+      first_q <= first_next;
       second_q <= second_next;
+      first_held_q <= took_nontemporal && (taken[0] ? ranked_temporal[1] : ranked_temporal[0]);
+      second_held_q <= took_nontemporal
+          && ((taken[0] || taken[1]) ? ranked_temporal[2] : ranked_temporal[1]);
     end
   end
 
@@ -261,8 +281,8 @@ module kok_lbuf_lines
     if (fetch_valid) busy = busy | decode(fetch_idx);
   end
 
-  assign first_ok = (first_q != '0) && ((first_q & busy) == '0);
-  assign second_ok = (second_q != '0) && ((second_q & busy) == '0);
+  assign first_ok = (first_q != '0) && !first_held_q && ((first_q & busy) == '0);
+  assign second_ok = (second_q != '0) && !second_held_q && ((second_q & busy) == '0);
   assign victim_ok = first_ok || second_ok;
   assign victim_none = (first_q == '0);
   assign victim_idx = first_ok ? encode(first_q) : encode(second_q);
