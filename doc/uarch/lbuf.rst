@@ -389,7 +389,27 @@ Before the fresh-line and table-temporal rules, the large build reached 98.5%, 1
 
 With aging counted in allocations, as first built, ``hot_table_runs`` reached 16.1% on the small build. The top-level program ``hot_table`` (``make test BUILD=small TESTS=hot_table``, seed 1) gathers 16 sparse lines between two gathers of the hot table on the small build and 64 on the large one, exactly twice the buffer size. Its hit rate was 0.544 from an empty buffer (region 22) and 0.704 from a buffer of old temporal lines (region 23) with allocation aging, because every hot line lost its temporal bit just before its next gather and was evicted. With aging steps it is 1.000 and 0.947. With the fresh-line and table-temporal rules the large build (``make test BUILD=large TESTS=hot_table``, seed 1) reaches 1.000 in both regions, up from 0.002 and 0.001. The small build reaches 1.000 in both regions as well.
 
-The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half.
+The unit test models only the line buffer, so these figures leave out the address generation and the load-store queues in front of it. The ``aging`` test is the one that needs aging: without it, no hot request hits in its second half. We checked this again on both builds after the pool minimum was added.
+
+The random gather target is measured by the top-level program ``gather_rate`` in region 20 (``make test BUILD=large TESTS=gather_rate``, seed 1). Before fills streamed at one per cycle, a stream of fills installed about two lines in three cycles, which capped the gather near that rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Target
+     - Waiting fills
+     - Ranked victims
+   * - Large
+     - 0.85
+     - 0.657
+     - 0.861
+   * - Small
+     - 0.21
+     - 0.234
+     - 0.232
+
+The large figure was taken before the one-cycle hold of a temporal choice was added, which cannot act in this program because it never holds a temporal line. The large build then had at most 39 reads in flight and R beats in 86% of the cycles of region 20. The top-level ``hot_table`` program measured 1.000 in regions 22 and 23 on both builds, on the large build also before the hold.
 
 Limitations
 -----------
