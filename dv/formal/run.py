@@ -30,6 +30,9 @@ PROOFS = {
 # Deliberate test bugs: each is written into a copy of one design file and
 # must make its proof fail.
 PLANTED = [
+    ("fifo", "prove", "pointer-skips-wrap", "rtl/common/kok_fifo.sv",
+     "return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;",
+     "return ptr + 1'b1;"),
     ("fifo", "bmc", "count-ignores-ready", "rtl/common/kok_fifo.sv",
      "count <= count + COUNT_W'(push) - COUNT_W'(pop);",
      "count <= count + COUNT_W'(push_valid) - COUNT_W'(pop);"),

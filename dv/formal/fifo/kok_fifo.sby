@@ -5,6 +5,9 @@ cover
 
 [options]
 prove: mode prove
+# The installed yosys-witness cannot convert a PDR counterexample, and the
+# conversion error would hide the failure. The bmc task gives the trace.
+prove: aigsmt none
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
