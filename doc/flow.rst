@@ -319,7 +319,9 @@ table. The first draw is 30 rows with seed 1. Two rows (``M011`` and
 ``M029``) left the table when their lines were gone, and a second draw of two
 rows with seed 2 (``M031`` and ``M032``) was committed before its first run.
 A third row, ``M012``, left the table when the address generation was
-rewritten for segment accesses, so the table holds 29 rows.
+rewritten for segment accesses. A third draw of one row with seed 3
+(``M033``) was committed before its first run and brings the table to 30
+rows.
 
 .. list-table::
    :header-rows: 1
@@ -350,16 +352,30 @@ The catching test is the unit's own testbench where one compiles the unit's
 files, and ``test`` otherwise. It can be changed by hand before the table is
 first run.
 
-``make mutants`` copies the working tree to ``build/$(BUILD)/mutants/repo``
-and runs each catching test there once without a mutant, which must pass.
-Each mutant is then written into the copy, checked with ``slang``, run, and
-taken out again. A failing check or the testbench's cycle watchdog kills the
-mutant. A build error is not a kill, and such a row is reported as
-``not-built``. A row whose line can no longer be found is reported as
-``line-gone``. A run that passes the wall-clock limit of five times the
-clean run, or two minutes at least, is a ``timeout`` and counts as a
-survivor. The clean run compiles its testbench afresh (``CCACHE_RECACHE``),
-so the limit is measured against a whole build and not against cache hits.
+``make mutants`` copies the working tree to ``build/$(BUILD)/mutants/repoN``,
+one copy per job (``MUTANT_JOBS``, 1 unless set). Each catching test first
+runs once without a mutant in a copy, and it must pass. Its model build
+there also fills ``ccache`` for the mutant builds. Each mutant is then
+written into a copy, checked with ``slang``, built, run and taken out again.
+Rows of the slowest tests start first, and each job takes the next row when
+it is free.
+
+A unit testbench target ``unit-<name>`` has a companion ``unit-<name>-build``
+that only builds its models, so the build and the run of a mutant are
+limited apart:
+
+- The build has the test target's build limit (``BUILD_TIMEOUT``, 2,700 s
+  unless set). A build error is reported as ``not-built`` and a build past
+  the limit as ``build-timeout``. Neither is a kill.
+- The run has five times the clean run's time, and two minutes at least. A
+  failing check or the testbench's cycle watchdog kills the mutant. A run
+  past the limit is a ``timeout``.
+
+``timeout``, ``build-timeout`` and ``survived`` fail the target. The mutant
+runs set ``UNIT_STOP_AT_FAILURE``, so ``unit-seq`` runs its decoder,
+sequencer and rename testbenches in that order and stops at the first that
+fails, rather than running all three. A row whose line can no longer be
+found is reported as ``line-gone``.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
@@ -415,11 +431,14 @@ ownership property is also a concurrent assertion of the MSHR checker
 (``a_open_lines_distinct``), which runs in every line buffer and top-level
 test.
 
-Each proof has a deliberate test bug in ``dv/formal/run.py``, caught by a
-bounded task, because the PDR engine's counterexample traces could not be
-converted by the installed ``yosys-witness``. It is written
-into a copy of the design file, and the proof must fail on it. These are
-test bugs, never switches in the design.
+Each proof has deliberate test bugs in ``dv/formal/run.py``. Each is written
+into a copy of the design file, and the named task must fail on it. These
+are test bugs, never switches in the design. The installed ``yosys-witness``
+cannot convert a counterexample of the PDR engine, and SymbiYosys then ends
+the task in an error rather than a failure. The FIFO's ``prove`` task
+therefore sets ``aigsmt none``, which skips the conversion, so a PDR
+counterexample ends the task as a failure without a trace. The ``bmc`` task
+of the same file gives a trace.
 
 .. list-table::
    :header-rows: 1
@@ -436,7 +455,8 @@ test bugs, never switches in the design.
        occupancy, with reset and flush at any time
      - ``prove`` with ABC PDR, unbounded, and ``bmc`` and cover runs to
        depth 12
-     - the count also rises on a push that is not accepted
+     - the read pointer does not wrap (``prove``), and the count also rises
+       on a push that is not accepted (``bmc``)
    * - ``mshr``
      - ``kok_lbuf_mshr`` with four read IDs: no two entries open for joins
        hold one line, the valid entries are exactly the IDs the harness saw
@@ -453,9 +473,10 @@ the AR queue, R beats come only for IDs whose AR was sent, the completion
 queue is popped only when it holds an entry, and only a popped ID is
 released. The line address that allocates is the one looked up.
 
-``make formal BUILD=small`` gave these results on the code of 2026-12-20.
-The target ended with one failure, the first FIFO bug, which is described
-in the last row.
+``make formal BUILD=small`` passed all nine of its checks on cores 2 to 7
+of the shared machine, in two runs: the whole target before the pointer bug
+was planted again (eight checks, 7 min 3 s, 1 min 55 s of processor time)
+and the FIFO proof alone after it (six checks). It now runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -465,25 +486,20 @@ in the last row.
      - Result
    * - ``fifo`` prove
      - passed, proved by ABC PDR with no bound
-   * - ``fifo`` cover
-     - passed, a pop from a full FIFO reached at step 4
+   * - ``fifo`` bmc and cover
+     - passed to depth 12, a pop from a full FIFO reached in the cover run
    * - ``fifo`` in Verilator
      - passed, 200,000 random cycles with no failed assertion
    * - ``mshr`` bmc
-     - passed to depth 16. A bound of 24 was tried first and reached depth
+     - passed to depth 16. A bound of 24 was tried once and reached depth
        16 in six minutes, each step taking about twice as long as the last
    * - ``mshr`` cover
-     - passed in a separate run of the same task, every cover point reached
-       by step 12
-   * - ``fifo`` bmc
-     - added after the run below, passed to depth 12 in a separate run
+     - passed, to depth 16
    * - deliberate bugs
-     - the MSHR bug failed its bounded proof, as it must. The first FIFO bug
-       (a read pointer that does not wrap) ended the PDR run in an error
-       rather than a counterexample, and a bounded run to depth 12 did not
-       catch it, because the out-of-range read gives a value the solver
-       may choose. It was replaced by the count bug, which the ``bmc`` task
-       catches
+     - all three caught: the FIFO pointer bug by ``prove`` (ABC PDR), the
+       FIFO count bug and the MSHR join bug by ``bmc``. A bounded run does
+       not catch the pointer bug, because the out-of-range read gives a
+       value that the solver may choose
 
 ABC PDR was also tried on the MSHR properties with no bound. It proved four
 of the six within 15 minutes and not the other two, so the proof stays

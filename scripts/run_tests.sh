@@ -6,7 +6,14 @@ TESTS=${TESTS:-}
 UNITS=${UNITS:-}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-2700}
-TEST_JOBS=${TEST_JOBS:-$(nproc)}
+# One job per core, and no more than one per 2 GB of available memory,
+# which a large-build model compile can reach.
+if [[ -z ${TEST_JOBS:-} ]]; then
+  TEST_JOBS=$(nproc)
+  memory_jobs=$(awk '/^MemAvailable:/ {print int($2 / 2097152)}' /proc/meminfo)
+  ((memory_jobs < TEST_JOBS)) && TEST_JOBS=$memory_jobs
+  ((TEST_JOBS >= 1)) || TEST_JOBS=1
+fi
 
 build_dir=build/$BUILD
 log_dir=$build_dir/logs

@@ -8,11 +8,21 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from queue import Empty, Queue
 
 import table
 
 SETTLED = ("equivalent", "waived")
+FAILING = ("survived", "timeout", "build-timeout", "no-baseline")
 MAX_WAIVED = 2
+# A mutant's run may take five times its clean run, and two minutes at
+# least. Its model build is held only to the test target's build limit,
+# because a build that misses the cache is no sign of the fault.
+RUN_LIMIT_FACTOR = 5
+RUN_LIMIT_MIN = 120.0
+BUILD_LIMIT = float(os.environ.get("BUILD_TIMEOUT", "2700"))
+# A testbench of several benches stops at its first failing one.
+STOP_AT_FAILURE = dict(os.environ, UNIT_STOP_AT_FAILURE="1")
 
 # Verilator and make print these only when a build stops, never when a
 # simulation fails a check.
@@ -58,6 +68,32 @@ def run_make(work, target, build, seed, log, timeout, env=None):
         except subprocess.TimeoutExpired:
             status = None
     return status, time.monotonic() - start
+
+
+def build_target(test):
+    """The target that builds a testbench's models without running them."""
+    return f"{test}-build" if test.startswith("unit-") else None
+
+
+def run_test(work, test, build, seed, log, run_limit, env=None):
+    """Build the models of a test, then run it. Returns (status, build and run seconds)."""
+    target = build_target(test)
+    build_seconds = 0.0
+    if target:
+        build_log = log.with_name(log.stem + "-build.log")
+        code, build_seconds = run_make(work, target, build, seed, build_log, BUILD_LIMIT, env)
+        if code is None:
+            return "build-timeout", build_seconds, 0.0
+        if code != 0:
+            return "not-built", build_seconds, 0.0
+    code, run_seconds = run_make(work, test, build, seed, log, run_limit, env)
+    if code is None:
+        return "timeout", build_seconds, run_seconds
+    if code == 0:
+        return "passed", build_seconds, run_seconds
+    if any(marker in log.read_text(errors="replace") for marker in BUILD_ERRORS):
+        return "not-built", build_seconds, run_seconds
+    return "failed", build_seconds, run_seconds
 
 
 def parses(work, build):
@@ -106,17 +142,10 @@ def run_row(work, row, baseline, clean_parse, logs, args):
                 log.write_text(parse_log)
                 status = "not-built"
             else:
-                limit = max(120.0, 5 * baseline[row["test"]])
-                code, _ = run_make(work, row["test"], args.build, args.seed, log, limit)
-                text = log.read_text(errors="replace")
-                if code is None:
-                    status = "timeout"
-                elif code == 0:
-                    status = "survived"
-                elif any(marker in text for marker in BUILD_ERRORS):
-                    status = "not-built"
-                else:
-                    status = "killed"
+                limit = max(RUN_LIMIT_MIN, RUN_LIMIT_FACTOR * baseline[row["test"]])
+                outcome, _, _ = run_test(work, row["test"], args.build, args.seed, log, limit,
+                                         STOP_AT_FAILURE)
+                status = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
         finally:
             path.write_text(original)
     where = f"{row['file']}:{index + 1 if index is not None else row['line']}"
@@ -179,27 +208,34 @@ def main():
         tests = sorted({row["test"] for row in to_run})
         baseline = {}
 
-        # The clean run compiles everything afresh, so that the mutant time
-        # limit is measured against a whole build and not against ccache hits.
-        # Its objects still go into the cache for the mutant builds.
-        baseline_env = dict(os.environ, CCACHE_RECACHE="1")
-
+        # The clean run sets each test's run limit. Its model builds also fill
+        # the cache for the mutant builds.
         def run_baseline(worker):
             for test in tests[worker::jobs]:
                 log = logs / f"baseline-{test.replace(' ', '_')}.log"
-                status, seconds = run_make(works[worker], test, args.build, args.seed, log, 3600,
-                                           baseline_env)
-                baseline[test] = seconds if status == 0 else None
-                state = f"passed in {seconds:.0f} s" if status == 0 else "FAILED"
+                outcome, build_seconds, run_seconds = run_test(
+                    works[worker], test, args.build, args.seed, log, 3600, STOP_AT_FAILURE)
+                baseline[test] = run_seconds if outcome == "passed" else None
+                state = (f"passed, built in {build_seconds:.0f} s, ran in {run_seconds:.0f} s"
+                         if outcome == "passed" else f"FAILED ({outcome})")
                 print(f"mutants: baseline {test} {state}, log {log}", flush=True)
 
+        # Rows of the slowest tests start first, so that no worker is left with
+        # a long row at the end.
+        queue = Queue()
+
         def run_rows(worker):
-            work = works[worker]
-            for row in to_run[worker::jobs]:
-                results[row["id"]] = run_row(work, row, baseline, clean_parse, logs, args)
+            while True:
+                try:
+                    row = queue.get_nowait()
+                except Empty:
+                    return
+                results[row["id"]] = run_row(works[worker], row, baseline, clean_parse, logs, args)
 
         with ThreadPoolExecutor(max_workers=jobs) as pool:
             list(pool.map(run_baseline, range(jobs)))
+        for row in sorted(to_run, key=lambda row: -(baseline.get(row["test"]) or 0.0)):
+            queue.put(row)
         with ThreadPoolExecutor(max_workers=jobs) as pool:
             list(pool.map(run_rows, range(jobs)))
 
@@ -211,7 +247,7 @@ def main():
     for status in results.values():
         counts[status] = counts.get(status, 0) + 1
     settled = sum(1 for row in selected if row["status"] in SETTLED)
-    failing = sum(counts.get(name, 0) for name in ("survived", "timeout", "no-baseline"))
+    failing = sum(counts.get(name, 0) for name in FAILING)
     dropped = counts.get("not-built", 0) + counts.get("line-gone", 0)
 
     if args.record and results:

@@ -23,6 +23,13 @@ SIM_RTL := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 # Spike from the pip package needs dtc (Debian device-tree-compiler).
 SIM_SPIKE_FLAGS = --isa=rv64im_zicsr_zve64x_zvl$(call sim_param,VLEN)b -l --log-commits
 
+# The evaluation code is compiled at -O1 and the construction and trace set-up
+# code at -O0. At -O2 a large-build source file took six times as long to
+# compile as at -O1. Verilator groups the C++ into one compile unit per
+# build job, so the jobs follow the cores.
+SIM_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+SIM_JOBS ?= $(shell nproc)
+
 .PHONY: sim
 
 sim: $(SIM_BIN)
@@ -30,10 +37,11 @@ sim: $(SIM_BIN)
 $(SIM_BIN): $(SIM_SOURCES) $(SIM_HEADERS) $(SIM_RTL) $(SIM_TB) dv/sim/sim.mk
 	@mkdir -p $(SIM_DIR)
 	@test -n "$(call sim_param,VLEN)" || { echo "sim: no VLEN in $(SIM_CFG)"; exit 1; }
-	verilator --cc --exe --build --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --cc --exe --build --build-jobs $(SIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module kok_vpu --assert --trace $(COVERAGE_SIM_FLAGS) \
 	  --x-assign unique --x-initial unique \
 	  --Mdir $(SIM_OBJ) -o $(abspath $(SIM_BIN)) \
 	  -f rtl/$(BUILD).f -f rtl/checks.f $(SIM_TB) \
-	  -CFLAGS "-std=c++17 -O2 $(SIM_DEFINES) -I$(abspath dv/sim) -I$(abspath dv/model)" \
+	  -MAKEFLAGS "$(SIM_OPT)" \
+	  -CFLAGS "-std=c++17 $(SIM_DEFINES) -I$(abspath dv/sim) -I$(abspath dv/model)" \
 	  $(abspath $(SIM_SOURCES))

@@ -7,7 +7,7 @@ EXEC_TB_SOURCES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
 EXEC_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/common/*.sv rtl/if/*.sv \
   rtl/issue/* rtl/lane/* rtl/xlu/* dv/unit/exec/*.sv)
 
-.PHONY: unit-exec
+.PHONY: unit-exec unit-exec-build
 
 $(EXEC_TB_DIR)/Vkok_exec_tb: $(EXEC_TB_DEPS)
 	@mkdir -p $(EXEC_TB_DIR)
@@ -15,5 +15,7 @@ $(EXEC_TB_DIR)/Vkok_exec_tb: $(EXEC_TB_DEPS)
 	  --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(EXEC_TB_DIR) -o Vkok_exec_tb $(EXEC_TB_SOURCES)
 
-unit-exec: $(EXEC_TB_DIR)/Vkok_exec_tb
+unit-exec-build: $(EXEC_TB_DIR)/Vkok_exec_tb
+
+unit-exec: unit-exec-build
 	$(EXEC_TB_DIR)/Vkok_exec_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)

@@ -7,7 +7,7 @@ LANEDP_TB_SOURCES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
 LANEDP_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/lane/kok_lane_*.sv \
   dv/unit/lanedp/*.sv)
 
-.PHONY: unit-lanedp
+.PHONY: unit-lanedp unit-lanedp-build
 
 $(LANEDP_TB_DIR)/Vkok_lanedp_tb: $(LANEDP_TB_DEPS)
 	@mkdir -p $(LANEDP_TB_DIR)
@@ -15,5 +15,7 @@ $(LANEDP_TB_DIR)/Vkok_lanedp_tb: $(LANEDP_TB_DEPS)
 	  --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(LANEDP_TB_DIR) -o Vkok_lanedp_tb $(LANEDP_TB_SOURCES)
 
-unit-lanedp: $(LANEDP_TB_DIR)/Vkok_lanedp_tb
+unit-lanedp-build: $(LANEDP_TB_DIR)/Vkok_lanedp_tb
+
+unit-lanedp: unit-lanedp-build
 	$(LANEDP_TB_DIR)/Vkok_lanedp_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)

@@ -7,8 +7,10 @@ RENAME_ROB_SRCS  := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
 		rtl/rename/checks.f rtl/rob/checks.f) \
 	dv/unit/rename_rob/kok_rename_rob_tb.sv
 
-.PHONY: unit-rename_rob
-unit-rename_rob: $(RENAME_ROB_DIR)/Vkok_rename_rob_tb
+.PHONY: unit-rename_rob unit-rename_rob-build
+unit-rename_rob-build: $(RENAME_ROB_DIR)/Vkok_rename_rob_tb
+
+unit-rename_rob: unit-rename_rob-build
 	@pass=0; fail=0; \
 	for test in $(RENAME_ROB_TESTS); do \
 		if $(RENAME_ROB_DIR)/Vkok_rename_rob_tb +test=$$test +seed=$(SEED) \

@@ -11,24 +11,55 @@ SEQ_RENAME_RTL := rtl/rename/kok_rename.sv rtl/rob/kok_rob.sv rtl/rename/kok_ren
 	rtl/rob/kok_rob_check.sv
 SEQ_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: unit-seq
-unit-seq:
+# BENCHES
+# Three testbenches, each with its own model
+SEQ_BENCHES := decoder sequencer rename
+SEQ_TOP_decoder := tb_seq_decoder
+SEQ_TOP_sequencer := tb_seq
+SEQ_TOP_rename := tb_seq_rename
+SEQ_SOURCES_decoder := $(SEQ_RTL) $(SEQ_TB) dv/unit/seq/tb_seq_decoder.sv
+SEQ_SOURCES_sequencer := $(SEQ_RTL) $(SEQ_TB) dv/unit/seq/tb_seq.sv
+SEQ_SOURCES_rename := $(SEQ_RTL) $(SEQ_RENAME_RTL) dv/unit/seq/tb_seq_rename.sv
+
+SEQ_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/common/* rtl/if/* rtl/seq/* \
+	rtl/check/kok_fifo_check.sv dv/unit/seq/* dv/unit/common/*)
+SEQ_DEPS_decoder := $(SEQ_DEPS)
+SEQ_DEPS_sequencer := $(SEQ_DEPS)
+SEQ_DEPS_rename := $(SEQ_DEPS) $(SEQ_RENAME_RTL)
+
+.PHONY: unit-seq unit-seq-build $(addprefix unit-seq-,$(SEQ_BENCHES))
+
+# Each bench target runs its model and fails on a failed check or a missing
+# result line.
+define seq_bench
+$(SEQ_DIR)/$(1)/V$(SEQ_TOP_$(1)): $(SEQ_DEPS_$(1))
 	@mkdir -p $(SEQ_DIR)
-	verilator $(SEQ_VFLAGS) -Mdir $(SEQ_DIR)/decoder --top-module tb_seq_decoder \
-		$(SEQ_RTL) $(SEQ_TB) dv/unit/seq/tb_seq_decoder.sv
-	verilator $(SEQ_VFLAGS) -Mdir $(SEQ_DIR)/sequencer --top-module tb_seq \
-		$(SEQ_RTL) $(SEQ_TB) dv/unit/seq/tb_seq.sv
-	verilator $(SEQ_VFLAGS) -Mdir $(SEQ_DIR)/rename --top-module tb_seq_rename \
-		$(SEQ_RTL) $(SEQ_RENAME_RTL) dv/unit/seq/tb_seq_rename.sv
-	@$(SEQ_DIR)/decoder/Vtb_seq_decoder $(SEQ_RUN) > $(SEQ_DIR)/decoder.log 2>&1; \
-	 $(SEQ_DIR)/sequencer/Vtb_seq $(SEQ_RUN) > $(SEQ_DIR)/sequencer.log 2>&1; \
-	 $(SEQ_DIR)/rename/Vtb_seq_rename $(SEQ_RUN) > $(SEQ_DIR)/rename.log 2>&1; \
-	 logs="$(SEQ_DIR)/decoder.log $(SEQ_DIR)/sequencer.log $(SEQ_DIR)/rename.log"; \
-	 cat $$logs | grep -E '^(PASS|FAIL|cycle|  )'; \
-	 results=$$(grep -h '^RESULT' $$logs); \
+	verilator $(SEQ_VFLAGS) -Mdir $(SEQ_DIR)/$(1) --top-module $(SEQ_TOP_$(1)) $(SEQ_SOURCES_$(1)) \
+		> $(SEQ_DIR)/$(1)-build.log 2>&1 || { tail -n 40 $(SEQ_DIR)/$(1)-build.log; exit 1; }
+
+unit-seq-$(1): $(SEQ_DIR)/$(1)/V$(SEQ_TOP_$(1))
+	@$(SEQ_DIR)/$(1)/V$(SEQ_TOP_$(1)) $(SEQ_RUN) > $(SEQ_DIR)/$(1).log 2>&1; \
+	 grep -E '^(PASS|FAIL|cycle|  )' $(SEQ_DIR)/$(1).log; \
+	 grep -q -E '^RESULT .* failed=0( |$$$$)' $(SEQ_DIR)/$(1).log
+endef
+$(foreach bench,$(SEQ_BENCHES),$(eval $(call seq_bench,$(bench))))
+
+unit-seq-build: $(foreach bench,$(SEQ_BENCHES),$(SEQ_DIR)/$(bench)/V$(SEQ_TOP_$(bench)))
+
+# The benches run side by side and every one of them runs, unless
+# UNIT_STOP_AT_FAILURE is set (as the mutant runner does), which runs them in
+# order and stops at the first failure.
+unit-seq:
+	@rm -f $(addprefix $(SEQ_DIR)/,$(addsuffix .log,$(SEQ_BENCHES)))
+	@$(MAKE) --no-print-directory $(if $(UNIT_STOP_AT_FAILURE),,-k -j3 --output-sync=target) \
+	  $(addprefix unit-seq-,$(SEQ_BENCHES)) BUILD=$(BUILD) SEED=$(SEED); \
+	 status=$$?; \
+	 logs="$(addprefix $(SEQ_DIR)/,$(addsuffix .log,$(SEQ_BENCHES)))"; \
+	 results=$$(cat $$logs 2>/dev/null | grep '^RESULT'); \
 	 runs=$$(printf '%s\n' "$$results" | grep -c '^RESULT'); \
 	 passed=$$(printf '%s\n' "$$results" | sed -n 's/.*passed=\([0-9]*\).*/\1/p' | awk '{s+=$$1} END {print s+0}'); \
 	 failed=$$(printf '%s\n' "$$results" | sed -n 's/.*failed=\([0-9]*\).*/\1/p' | awk '{s+=$$1} END {print s+0}'); \
 	 if [ "$$runs" -ne 3 ]; then failed=$$((failed + 3 - runs)); echo "unit-seq: a testbench did not finish"; fi; \
+	 if [ "$$status" -ne 0 ] && [ "$$failed" -eq 0 ]; then failed=1; fi; \
 	 echo "unit-seq: $$passed passed, $$failed failed"; \
 	 [ "$$failed" -eq 0 ]

@@ -13,12 +13,18 @@ UNIT_VLSU_SOURCES = \
 	-f rtl/vlsu/sources.f \
 	-f rtl/vlsu/checks.f \
 	dv/unit/vlsu/kok_vlsu_tb.sv
+UNIT_VLSU_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/common/* rtl/if/* rtl/vlsu/* \
+	dv/unit/vlsu/*)
 
-.PHONY: unit-vlsu
-unit-vlsu:
+.PHONY: unit-vlsu unit-vlsu-build
+$(UNIT_VLSU_DIR)/kok_vlsu_tb: $(UNIT_VLSU_DEPS)
 	mkdir -p $(UNIT_VLSU_DIR)
 	verilator --binary --timing --assert --x-initial unique --x-assign unique $(TB_VERILATOR_FLAGS) \
 		-j $(UNIT_VLSU_JOBS) --unroll-count 4 -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-fatal \
 		--top-module kok_vlsu_tb --Mdir $(UNIT_VLSU_DIR) -o kok_vlsu_tb \
 		$(UNIT_VLSU_SOURCES)
+
+unit-vlsu-build: $(UNIT_VLSU_DIR)/kok_vlsu_tb
+
+unit-vlsu: unit-vlsu-build
 	$(UNIT_VLSU_DIR)/kok_vlsu_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)

@@ -9,7 +9,7 @@ XLU_TB_SOURCES := $(XLU_PACKAGES) -f rtl/common/sources.f $(XLU_ENGINES) $(XLU_C
 XLU_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/common/*.sv) $(XLU_ENGINES) \
   $(XLU_CHECKS) dv/unit/xlu/kok_xlu_tb.sv
 
-.PHONY: unit-xlu lint-xlu
+.PHONY: unit-xlu unit-xlu-build lint-xlu
 
 lint-xlu:
 	@for top in kok_xlu_perm kok_xlu_reduce kok_xlu_maskops; do \
@@ -24,5 +24,7 @@ $(XLU_TB_DIR)/Vkok_xlu_tb: $(XLU_TB_DEPS)
 	  --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(XLU_TB_DIR) -o Vkok_xlu_tb $(XLU_TB_SOURCES)
 
-unit-xlu: lint-xlu $(XLU_TB_DIR)/Vkok_xlu_tb
+unit-xlu-build: lint-xlu $(XLU_TB_DIR)/Vkok_xlu_tb
+
+unit-xlu: unit-xlu-build
 	$(XLU_TB_DIR)/Vkok_xlu_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
