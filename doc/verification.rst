@@ -478,7 +478,7 @@ The first run on the small build killed 25 rows and left five. Three of them sho
 
 ``M005`` is waived with its reason in the table. It changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses and was waived while they trapped as unimplemented. The sequencer now splits segment accesses, and the rename testbench's ``segment_shapes`` test sends segment loads and stores through it, so the row was reopened and run against ``unit-seq``. It is killed: ``segment_shapes`` reports every field of a segment load at field 0.
 
-A second draw added ``M031`` (a rounding condition of the fixed-point unit, caught by ``unit-exec``) and ``M032`` (the AXI read event of the line buffer, caught by ``unit-lbuf``). The first run of ``M031`` ended in ``timeout`` on a loaded machine, where the rebuild of the execution testbench alone took 2,329 s against a limit of 1,095 s. A second run on a quieter machine killed it in ``unit-exec``. ``M032`` is killed by ``unit-lbuf``, whose bypass, hit, join, race and eviction tests fail on it. The rewrite of the load-store unit's address generation for segment accesses removed the line of ``M012``, which therefore left the table. It now holds 29 rows: 28 killed and one waived (``M005``), until a later draw adds a row.
+A second draw added ``M031`` (a rounding condition of the fixed-point unit, caught by ``unit-exec``) and ``M032`` (the AXI read event of the line buffer, caught by ``unit-lbuf``). The first run of ``M031`` ended in ``timeout`` on a loaded machine, where the rebuild of the execution testbench alone took 2,329 s against a limit of 1,095 s. A second run on a quieter machine killed it in ``unit-exec``. ``M032`` is killed by ``unit-lbuf``, whose bypass, hit, join, race and eviction tests fail on it. The rewrite of the load-store unit's address generation for segment accesses removed the line of ``M012``, which therefore left the table. A third draw of one row with seed 3 added ``M033``, which sets the default of the store queue's ``probe_store`` to all ones. It survived ``unit-vlsu``, and it is waived with its reason in the table: the default is overwritten on every path that sets ``probe_wait``, and the value is used only where that bit is set. We argued this by reading and did not prove it with eqy. The table now holds 30 rows: 28 killed and two waived (``M005`` and ``M033``), which is the most the rules allow.
 
 Coverage
 --------
