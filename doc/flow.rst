@@ -60,105 +60,53 @@ Targets
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
 
-CI runs ``make -k -j N lint test elab`` for both builds from ``.ci/run``,
-where N is the number of cores (``nproc``), then ``make mutants BUILD=small``
-with ``MUTANT_JOBS`` set to N. The two builds take turns, because their test
-programs share the ``tests`` folder. The script first installs the RISC-V
-toolchain, ``dtc``, Rumur, ``ccache`` and the ``spike`` Python package.
-Verilator, slang and Yosys come with the machine image, and the script stops
-if one of them is missing.
+Continuous integration
+----------------------
 
-The unit testbench models are compiled without C++ optimisation
-(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far
-longer than their runs. Every Verilator build goes through ``ccache``
-(``OBJCACHE``), so a mutant build can reuse the compiled C++ of every file
-that its change leaves as it was. Each model is built once per build and run: the test target builds
-every testbench, ``kok_sim`` and each test program once, and the mutant
-copies rebuild only the testbench of their catching test.
+CI runs ``.ci/run`` on a fresh clone. The script installs the RISC-V
+toolchain, ``dtc``, Rumur, ``ccache`` and the ``spike`` Python package, and
+stops if Verilator, slang, Yosys or SymbiYosys is missing, because these
+come with the machine image. It then runs these steps in order:
 
-The whole of ``.ci/run`` was timed on the code of 2026-12-20 in a fresh
-clone with an empty ``ccache``, on an 8-core machine while other jobs kept
-its load average near 20. Every check passed in the runs below.
+- ``make -k -j N lint test elab BUILD=large``
+- ``make -k -j N lint test elab BUILD=small``
+- ``make mutants BUILD=small`` with ``MUTANT_JOBS`` set to N
+- ``make formal BUILD=small``
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
+N is the number of cores, but at most one job per 2 GB of available memory,
+and the test runner gets the same count (``TEST_JOBS``). The two builds take
+turns, because their test programs share the ``tests`` folder. Every step
+runs even when an earlier one fails, and any failure fails the job. The
+script prints the time of each step and of all of them. ``make coverage``
+is not in CI yet (see Coverage).
 
-   * - Cores
-     - Large build
-     - Small build
-     - Mutants
-     - Whole script
-   * - 2 (``taskset -c 0,1``)
-     - 13 min 23 s
-     - 7 min 44 s
-     - 24 min 25 s
-     - 45 min 33 s
-   * - 8 (all)
-     - 7 min 34 s
-     - 4 min 44 s
-     - 13 min 34 s
-     - about 26 min
+Most of the time goes into Verilator models, so each model is built once
+per build and compiled with care:
 
-The 8-core mutant time comes from a second run after the clean runs were
-made to compile afresh (the first run timed out four sequencer mutants
-against cached clean runs), so the 8-core total adds up the two runs. The
-2-core run predates that change, which adds five testbench builds to it.
-The times are per build of ``make lint test elab``. Lint, tests and
-elaboration of both builds miss the ten-minute aim on either machine, and
-the whole 2-core run stays well inside CI's limit of 120 minutes. Each build's time goes
-mostly into Verilator builds (``kok_sim`` at ``-O2``, and the sequencer and
-execution testbenches), and the mutants into one testbench build each.
+- The unit testbench models are compiled at ``-O0`` (``TB_VERILATOR_FLAGS``
+  in the Makefile), because their C++ builds take far longer than their
+  runs.
+- ``kok_sim`` is compiled at ``-O1``, and its construction and trace set-up
+  code, about half of the C++, at ``-O0`` (``SIM_OPT`` in
+  ``dv/sim/sim.mk``). One source file of the large build took 4.8 s of
+  processor time to compile at ``-O0``, 10.0 s at ``-O1`` and 61 s at
+  ``-O2``.
+- Verilator groups the C++ of a model into one compile unit per build job,
+  so ``kok_sim`` gets one job per core (``SIM_JOBS``).
+- Every Verilator build goes through ``ccache`` (``OBJCACHE``), so a mutant
+  build recompiles only the files that its change touches.
+- ``unit-seq`` builds and runs its three testbenches side by side.
 
-These figures were taken before the execution cluster, the load-store unit's
-new accesses and the new top-level programs were merged, which took the list
-from 27 to 96 top-level runs per build and added three testbenches. On the
-merged code, ``.ci/run`` reported 16 min 37 s for the large build, 4 min 50 s
-for the small build and 10 min 43 s for the mutants on 8 cores from an empty
-cache, 32 min 11 s in all.
+CI time
+~~~~~~~
 
-We then ran ``.ci/run`` on that code in a fresh clone with an empty home
-folder (so an empty ``ccache``), pinned to two cores with
-``taskset -c 0,1``. The other six cores ran other jobs throughout, with a
-load average near 30 and the kernel swapping. The large build took
-71 min 30 s and failed for two reasons that are not faults of the design:
+The aim for ``lint``, ``test`` and ``elab`` is ten minutes, CI stops a job
+at 120 minutes, and ``.ci/run`` must stay under 75 minutes on two cores. We
+timed it on a fresh clone with an empty home folder, so an empty ``ccache``,
+pinned with ``taskset`` to cores of an 8-core machine whose other cores ran
+other builds throughout.
 
-- The kernel killed ``make elab`` for want of memory (exit 137).
-- The ``kok_sim`` build was stopped at ``BUILD_TIMEOUT`` (2,700 s) before it
-  linked, so none of the 96 top-level runs of the large build ran.
-
-Every unit testbench of the large build passed. The longest jobs were the
-testbench builds and runs of ``unit-exec`` (2,673 s), ``unit-seq``
-(1,391 s) and ``unit-vlsu`` (1,241 s).
-The small build then passed lint, every test and elaboration in
-45 min 9 s (36 known failures). The mutant stage was still running when
-these notes were written, so the whole script took more than 116 minutes
-on two cores and its total is not known.
-
-On the final code of this landing, ``.ci/run`` ran in a fresh clone with an
-empty home folder on 8 cores. The large build passed lint, every test (39,492
-checks, 35 known failures) and elaboration in 19 min 19 s. The disk of the
-machine then filled, which stopped the small build after 1 min 19 s and the
-mutant stage at once. After space was freed we ran the same two stages again
-in the same clone with a new empty home folder: the small build took
-5 min 39 s and the mutants 10 min 49 s (28 killed, one waived). One commit log that Spike had written while
-the disk was full was truncated, so the model's replay of ``rmem_1`` failed on
-it; a fresh log passes. We did not repeat the whole script in one piece.
-
-The two-core run is over the aim of 75 minutes, and with the mutant stage
-still to come it is over CI's limit of 120 minutes as well. We have not
-changed the flow for it yet, because no change could be measured on this
-machine in the time left. The causes we see are these, each a candidate for
-the next change:
-
-- The large build of ``kok_sim`` at ``-O2`` is the critical path of the test
-  target. Its two largest C++ files compile one per core, and lint,
-  elaboration and the testbench builds share the same two cores with it.
-- ``unit-seq`` builds its three models one after another and then runs them
-  one after another, so on two cores it is a serial phase of its own.
-- Each sequencer mutant rebuilds the sequencer testbench and reruns all
-  three of its models, and the mutant time limit is five times the clean
-  run, so the mutant stage grows with the sequencer testbench's run time.
+TIMING_TABLE
 
 Lint
 ----
@@ -205,8 +153,8 @@ testbench target and the ``kok_sim`` build compile a model first, so they
 have ``BUILD_TIMEOUT`` seconds (2,700 unless set). A test that reaches its
 limit fails.
 
-The runner starts up to ``TEST_JOBS`` jobs at once (the number of cores
-unless set). The ``kok_sim`` build goes first, then each test program, the
+The runner starts up to ``TEST_JOBS`` jobs at once. Unless it is set, that
+is the number of cores, but at most one job per 2 GB of available memory. The ``kok_sim`` build goes first, then each test program, the
 unit testbenches and the top-level runs, each as soon as its harness and
 program exist. The reference model's testbench waits for every program,
 because it replays their Spike logs. The result lines are printed in list

@@ -128,7 +128,7 @@ run_unit() {
 run_harness() {
   local log=$log_dir/kok_sim.log
   if timeout -k 10 "$BUILD_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory \
-    "$build_dir/kok_sim" BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1; then
+    "$build_dir/kok_sim" BUILD="$BUILD" SEED="$SEED" SIM_JOBS="$TEST_JOBS" >"$log" 2>&1; then
     record kok_sim 1 0 ok "$log"
   else
     record kok_sim 0 1 "kok_sim did not build, log $log" "$log"
