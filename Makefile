@@ -72,8 +72,8 @@ coverage:
 	+@BUILD='$(BUILD)' SEED='$(SEED)' MAKE='$(MAKE)' scripts/coverage.sh
 
 # FORMAL
-# SymbiYosys proofs at small sizes, each with a deliberate test bug that it
-# must catch. They run outside CI.
+# SymbiYosys proofs at small sizes, each with deliberate test bugs that it
+# must catch.
 .PHONY: formal
 formal:
 	python3 dv/formal/run.py $(BUILD_DIR)/formal

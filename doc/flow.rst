@@ -84,8 +84,7 @@ Most of the time goes into Verilator models, so each model is built once
 per build and compiled with care:
 
 - The unit testbench models are compiled at ``-O0`` (``TB_VERILATOR_FLAGS``
-  in the Makefile), because their C++ builds take far longer than their
-  runs.
+  in the Makefile), because their C++ builds take longer than their runs.
 - ``kok_sim`` is compiled at ``-O1``, and its construction and trace set-up
   code, about half of the C++, at ``-O0`` (``SIM_OPT`` in
   ``dv/sim/sim.mk``). One source file of the large build took 4.8 s of
@@ -106,7 +105,61 @@ timed it on a fresh clone with an empty home folder, so an empty ``ccache``,
 pinned with ``taskset`` to cores of an 8-core machine whose other cores ran
 other builds throughout.
 
-TIMING_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Step
+     - 2 cores, before these changes
+     - 2 cores, with them
+   * - ``lint test elab`` large
+     - stopped after 36 min, with ``kok_sim`` still compiling at ``-O2``
+     - 30 min 28 s
+   * - ``lint test elab`` small
+     - not reached
+     - 12 min 38 s
+   * - ``mutants``
+     - not reached
+     - 24 min 8 s
+   * - ``formal``
+     - not in CI
+     - 2 min 39 s
+   * - whole script
+     - not known
+     - 69 min 53 s
+
+Both runs were pinned to cores 0 and 1 (``taskset -c 0,1``). The other six
+cores ran other builds, syntheses and simulations throughout, with a load
+average between 17 and 25 and several gigabytes of swap in use, so the
+figures include some slowdown from shared memory and caches. The job count
+was 2 in both.
+
+- Before the changes, the unit testbenches of the large build had finished
+  (``unit-exec`` in 940 s and ``unit-seq`` in 741 s), and ``kok_sim`` had
+  spent 36 minutes in its two compile units at ``-O2``. We stopped the run
+  there to free the cores.
+- With them, the large build passed 39,492 checks with 35 known failures,
+  and the small build 39,492 checks with 36 known failures. ``kok_sim``
+  built in 974 s on the large build. The mutant step killed 28 rows and
+  ended with one survivor, ``M033``, which was waived with its reason after
+  the run (see the verification document), so that step failed on it
+  alone. ``make formal`` passed all nine checks. The script used
+  7,908 s of processor time, 94% of the two cores, and at most 5.9 GB in one
+  process.
+
+The two-core run is under 75 minutes, with six minutes to spare, and it
+does not yet include ``make coverage``. The longest single jobs of the large
+build are ``unit-exec`` (897 s, of which 372 s is the run of its model at
+``-O0``) and the ``kok_sim`` build. ``lint``, ``test`` and
+``elab`` of both builds take 43 minutes on two cores, far from the ten-minute
+aim.
+
+We also started ``.ci/run`` on the other six cores (``taskset -c 2-7``),
+on a fresh clone of the same code with an empty home folder, while those
+cores ran other builds at a load average near 20. Less than 6 GB of memory
+was available, so the memory rule gave it 2 jobs rather than 6. It had not
+finished the large build when these notes were written, so there is no
+six-core figure.
 
 Lint
 ----
@@ -251,8 +304,8 @@ below.
    * - ``test``
      - make target run against the mutant
    * - ``status``
-     - ``drawn``, ``killed``, ``survived``, ``timeout``, ``equivalent`` or
-       ``waived``
+     - ``drawn``, ``killed``, ``survived``, ``timeout``, ``build-timeout``,
+       ``equivalent`` or ``waived``
    * - ``note``
      - reason for ``equivalent`` (with the eqy or mcy run) or ``waived``
 
@@ -356,6 +409,10 @@ eight lanes of the large build count once. Verilator's line points are
 blocks of statements rather than single source lines, and its branch points
 are the two arms of each ``if``. The figures, the exclusions and the cover
 points are given in the verification document.
+
+The target is not in CI. Its one run of the small build used 28 min 14 s
+of user processor time, so on two cores it would add about a quarter of an
+hour to the 70 minutes of ``.ci/run`` and pass the 75-minute limit.
 
 Formal
 ------

@@ -487,8 +487,9 @@ Coverage
 unit testbench and top-level test of one build, merged, together with the
 cover points of the test plan. The flow document gives the mechanics. The
 target is 90% of the line points and 90% of the branch points of the RTL
-that is not excluded, and every cover point hit at least once. It runs
-outside CI until every unit runs at the top level.
+that is not excluded, and every cover point hit at least once. It is not
+in CI yet, because it does not fit in the two-core time of CI (see the flow
+document).
 
 These files are excluded, each with its reason in
 ``dv/coverage/exclusions.list``:
@@ -545,16 +546,62 @@ that faults in mid-segment and elements that straddle a line) are not cover
 points yet. They cannot be told apart at the ports, and each needs a point
 bound inside the load-store unit.
 
-No figure has been measured yet. The one run of ``make coverage BUILD=small``
-was made on a shared machine with a load average near 45. Its instrumented
-``kok_sim`` build was stopped at the build limit of the test target, so no
-top-level test ran, and we stopped the run before the unit testbenches had
-written their data. The target now doubles that limit for its own builds.
-Coverage of the RTL and of the cover points is therefore unmeasured, and
-the 90% target is unmet until a run shows otherwise. The one testbench that
-finished before the run was stopped, ``unit-lbuf``, reached 108 of 108 line
-points and 181 of 182 branch points of the line buffer. That is a figure of
-one testbench on one unit, not of the target.
+``make coverage BUILD=small`` was run once on the code of 2026-12-20, on
+six cores of a machine shared with other builds, with two jobs
+(``TEST_JOBS=2``). It took 54 min 31 s of wall time. Every unit testbench
+and top-level test passed, with 36 known failures, and 132 data files were
+merged. The line and branch figures meet the 90% target, and one cover
+point was never hit, so the target failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Line points
+     - Branch points
+   * - ``common``
+     - 7 of 7 (100.0%)
+     - 24 of 24 (100.0%)
+   * - ``if``
+     - 45 of 59 (76.3%)
+     - 26 of 30 (86.7%)
+   * - ``issue``
+     - 100 of 104 (96.2%)
+     - 152 of 154 (98.7%)
+   * - ``lane``
+     - 274 of 289 (94.8%)
+     - 237 of 244 (97.1%)
+   * - ``lbuf``
+     - 108 of 108 (100.0%)
+     - 181 of 182 (99.5%)
+   * - ``rename``
+     - 34 of 34 (100.0%)
+     - 46 of 46 (100.0%)
+   * - ``rob``
+     - 41 of 42 (97.6%)
+     - 57 of 58 (98.3%)
+   * - ``seq``
+     - 195 of 195 (100.0%)
+     - 177 of 186 (95.2%)
+   * - top level
+     - 4 of 4 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``vlsu``
+     - 231 of 233 (99.1%)
+     - 557 of 562 (99.1%)
+   * - ``xlu``
+     - 235 of 254 (92.5%)
+     - 296 of 296 (100.0%)
+   * - all
+     - 1,274 of 1,329 (95.9%)
+     - 1,755 of 1,784 (98.4%)
+
+Fifteen files were excluded. Every cover point was hit except
+``c_trace_every_slot`` (four line buffer events in one cycle), which was
+hit in none of the runs. The others were hit between once
+(``c_fof_fault_first``) and 109,841 times (``c_response_held``). The
+large build has not been measured.
 
 Planned tests
 -------------
