@@ -90,8 +90,10 @@ per build and compiled with care:
   ``dv/sim/sim.mk``). One source file of the large build took 4.8 s of
   processor time to compile at ``-O0``, 10.0 s at ``-O1`` and 61 s at
   ``-O2``.
-- Verilator groups the C++ of a model into one compile unit per build job,
-  so ``kok_sim`` gets one job per core (``SIM_JOBS``).
+- Verilator groups the C++ of a model into one compile unit of evaluation
+  code and one of set-up code per build job, so ``kok_sim`` gets one job
+  per core (``SIM_JOBS``), or the test runner's job count when that is
+  smaller.
 - Every Verilator build goes through ``ccache`` (``OBJCACHE``), so a mutant
   build recompiles only the files that its change touches.
 - ``unit-seq`` builds and runs its three testbenches side by side.

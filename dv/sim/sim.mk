@@ -25,7 +25,7 @@ SIM_SPIKE_FLAGS = --isa=rv64im_zicsr_zve64x_zvl$(call sim_param,VLEN)b -l --log-
 
 # The evaluation code is compiled at -O1 and the construction and trace set-up
 # code at -O0. At -O2 a large-build source file took six times as long to
-# compile as at -O1. Verilator groups the C++ into one compile unit per
+# compile as at -O1. Verilator groups the C++ into a few compile units per
 # build job, so the jobs follow the cores, or the test runner's job count.
 SIM_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SIM_JOBS ?= $(shell nproc)
