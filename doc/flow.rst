@@ -159,9 +159,10 @@ aim.
 We also started ``.ci/run`` on the other six cores (``taskset -c 2-7``),
 on a fresh clone of the same code with an empty home folder, while those
 cores ran other builds at a load average near 20. Less than 6 GB of memory
-was available, so the memory rule gave it 2 jobs rather than 6. It had not
-finished the large build when these notes were written, so there is no
-six-core figure.
+was available, so the memory rule gave it 2 jobs rather than 6. We stopped
+it after 25 minutes, still in the large build's ``kok_sim`` build and unit
+testbench builds, with only ``unit-lanedp`` finished (382 s), so there is
+no six-core figure.
 
 Lint
 ----
