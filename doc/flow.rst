@@ -60,105 +60,109 @@ Targets
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
 
-CI runs ``make -k -j N lint test elab`` for both builds from ``.ci/run``,
-where N is the number of cores (``nproc``), then ``make mutants BUILD=small``
-with ``MUTANT_JOBS`` set to N. The two builds take turns, because their test
-programs share the ``tests`` folder. The script first installs the RISC-V
-toolchain, ``dtc``, Rumur, ``ccache`` and the ``spike`` Python package.
-Verilator, slang and Yosys come with the machine image, and the script stops
-if one of them is missing.
+Continuous integration
+----------------------
 
-The unit testbench models are compiled without C++ optimisation
-(``TB_VERILATOR_FLAGS`` in the Makefile), because their builds take far
-longer than their runs. Every Verilator build goes through ``ccache``
-(``OBJCACHE``), so a mutant build can reuse the compiled C++ of every file
-that its change leaves as it was. Each model is built once per build and run: the test target builds
-every testbench, ``kok_sim`` and each test program once, and the mutant
-copies rebuild only the testbench of their catching test.
+CI runs ``.ci/run`` on a fresh clone. The script installs the RISC-V
+toolchain, ``dtc``, Rumur, ``ccache`` and the ``spike`` Python package, and
+stops if Verilator, slang, Yosys or SymbiYosys is missing, because these
+come with the machine image. It then runs these steps in order:
 
-The whole of ``.ci/run`` was timed on the code of 2026-12-20 in a fresh
-clone with an empty ``ccache``, on an 8-core machine while other jobs kept
-its load average near 20. Every check passed in the runs below.
+- ``make -k -j N lint test elab BUILD=large``
+- ``make -k -j N lint test elab BUILD=small``
+- ``make mutants BUILD=small`` with ``MUTANT_JOBS`` set to N
+- ``make formal BUILD=small``
+
+N is the number of cores, but at most one job per 2 GB of available memory,
+and the test runner gets the same count (``TEST_JOBS``). The two builds take
+turns, because their test programs share the ``tests`` folder. Every step
+runs even when an earlier one fails, and any failure fails the job. The
+script prints the time of each step and of all of them. ``make coverage``
+is not in CI yet (see Coverage).
+
+Most of the time goes into Verilator models, so each model is built once
+per build and compiled with care:
+
+- The unit testbench models are compiled at ``-O0`` (``TB_VERILATOR_FLAGS``
+  in the Makefile), because their C++ builds take longer than their runs.
+- ``kok_sim`` is compiled at ``-O1``, and its construction and trace set-up
+  code, about half of the C++, at ``-O0`` (``SIM_OPT`` in
+  ``dv/sim/sim.mk``). One source file of the large build took 4.8 s of
+  processor time to compile at ``-O0``, 10.0 s at ``-O1`` and 61 s at
+  ``-O2``.
+- Verilator groups the C++ of a model into one compile unit of evaluation
+  code and one of set-up code per build job, so ``kok_sim`` gets one job
+  per core (``SIM_JOBS``), or the test runner's job count when that is
+  smaller.
+- Every Verilator build goes through ``ccache`` (``OBJCACHE``), so a mutant
+  build recompiles only the files that its change touches.
+- ``unit-seq`` builds and runs its three testbenches side by side.
+
+CI time
+~~~~~~~
+
+The aim for ``lint``, ``test`` and ``elab`` is ten minutes, CI stops a job
+at 120 minutes, and ``.ci/run`` must stay under 75 minutes on two cores. We
+timed it on a fresh clone with an empty home folder, so an empty ``ccache``,
+pinned with ``taskset`` to cores of an 8-core machine whose other cores ran
+other builds throughout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 30 35 35
 
-   * - Cores
-     - Large build
-     - Small build
-     - Mutants
-     - Whole script
-   * - 2 (``taskset -c 0,1``)
-     - 13 min 23 s
-     - 7 min 44 s
-     - 24 min 25 s
-     - 45 min 33 s
-   * - 8 (all)
-     - 7 min 34 s
-     - 4 min 44 s
-     - 13 min 34 s
-     - about 26 min
+   * - Step
+     - 2 cores, before these changes
+     - 2 cores, with them
+   * - ``lint test elab`` large
+     - stopped after 36 min, with ``kok_sim`` still compiling at ``-O2``
+     - 30 min 28 s
+   * - ``lint test elab`` small
+     - not reached
+     - 12 min 38 s
+   * - ``mutants``
+     - not reached
+     - 24 min 8 s
+   * - ``formal``
+     - not in CI
+     - 2 min 39 s
+   * - whole script
+     - not known
+     - 69 min 53 s
 
-The 8-core mutant time comes from a second run after the clean runs were
-made to compile afresh (the first run timed out four sequencer mutants
-against cached clean runs), so the 8-core total adds up the two runs. The
-2-core run predates that change, which adds five testbench builds to it.
-The times are per build of ``make lint test elab``. Lint, tests and
-elaboration of both builds miss the ten-minute aim on either machine, and
-the whole 2-core run stays well inside CI's limit of 120 minutes. Each build's time goes
-mostly into Verilator builds (``kok_sim`` at ``-O2``, and the sequencer and
-execution testbenches), and the mutants into one testbench build each.
+Both runs were pinned to cores 0 and 1 (``taskset -c 0,1``). The other six
+cores ran other builds, syntheses and simulations throughout, with a load
+average between 17 and 25 and several gigabytes of swap in use, so the
+figures include some slowdown from shared memory and caches. The job count
+was 2 in both.
 
-These figures were taken before the execution cluster, the load-store unit's
-new accesses and the new top-level programs were merged, which took the list
-from 27 to 96 top-level runs per build and added three testbenches. On the
-merged code, ``.ci/run`` reported 16 min 37 s for the large build, 4 min 50 s
-for the small build and 10 min 43 s for the mutants on 8 cores from an empty
-cache, 32 min 11 s in all.
+- Before the changes, the unit testbenches of the large build had finished
+  (``unit-exec`` in 940 s and ``unit-seq`` in 741 s), and ``kok_sim`` had
+  spent 36 minutes in its two compile units at ``-O2``. We stopped the run
+  there to free the cores.
+- With them, the large build passed 39,492 checks with 35 known failures,
+  and the small build 39,492 checks with 36 known failures. ``kok_sim``
+  built in 974 s on the large build. The mutant step killed 28 rows and
+  ended with one survivor, ``M033``, which was waived with its reason after
+  the run (see the verification document), so that step failed on it
+  alone. ``make formal`` passed all nine checks. The script used
+  7,908 s of processor time, 94% of the two cores, and at most 5.9 GB in one
+  process.
 
-We then ran ``.ci/run`` on that code in a fresh clone with an empty home
-folder (so an empty ``ccache``), pinned to two cores with
-``taskset -c 0,1``. The other six cores ran other jobs throughout, with a
-load average near 30 and the kernel swapping. The large build took
-71 min 30 s and failed for two reasons that are not faults of the design:
+The two-core run is under 75 minutes, with six minutes to spare, and it
+does not yet include ``make coverage``. The longest single jobs of the large
+build are ``unit-exec`` (897 s, of which 372 s is the run of its model at
+``-O0``) and the ``kok_sim`` build. ``lint``, ``test`` and
+``elab`` of both builds take 43 minutes on two cores, far from the ten-minute
+aim.
 
-- The kernel killed ``make elab`` for want of memory (exit 137).
-- The ``kok_sim`` build was stopped at ``BUILD_TIMEOUT`` (2,700 s) before it
-  linked, so none of the 96 top-level runs of the large build ran.
-
-Every unit testbench of the large build passed. The longest jobs were the
-testbench builds and runs of ``unit-exec`` (2,673 s), ``unit-seq``
-(1,391 s) and ``unit-vlsu`` (1,241 s).
-The small build then passed lint, every test and elaboration in
-45 min 9 s (36 known failures). The mutant stage was still running when
-these notes were written, so the whole script took more than 116 minutes
-on two cores and its total is not known.
-
-On the final code of this landing, ``.ci/run`` ran in a fresh clone with an
-empty home folder on 8 cores. The large build passed lint, every test (39,492
-checks, 35 known failures) and elaboration in 19 min 19 s. The disk of the
-machine then filled, which stopped the small build after 1 min 19 s and the
-mutant stage at once. After space was freed we ran the same two stages again
-in the same clone with a new empty home folder: the small build took
-5 min 39 s and the mutants 10 min 49 s (28 killed, one waived). One commit log that Spike had written while
-the disk was full was truncated, so the model's replay of ``rmem_1`` failed on
-it; a fresh log passes. We did not repeat the whole script in one piece.
-
-The two-core run is over the aim of 75 minutes, and with the mutant stage
-still to come it is over CI's limit of 120 minutes as well. We have not
-changed the flow for it yet, because no change could be measured on this
-machine in the time left. The causes we see are these, each a candidate for
-the next change:
-
-- The large build of ``kok_sim`` at ``-O2`` is the critical path of the test
-  target. Its two largest C++ files compile one per core, and lint,
-  elaboration and the testbench builds share the same two cores with it.
-- ``unit-seq`` builds its three models one after another and then runs them
-  one after another, so on two cores it is a serial phase of its own.
-- Each sequencer mutant rebuilds the sequencer testbench and reruns all
-  three of its models, and the mutant time limit is five times the clean
-  run, so the mutant stage grows with the sequencer testbench's run time.
+We also started ``.ci/run`` on the other six cores (``taskset -c 2-7``),
+on a fresh clone of the same code with an empty home folder, while those
+cores ran other builds at a load average near 20. Less than 6 GB of memory
+was available, so the memory rule gave it 2 jobs rather than 6. We stopped
+it after 25 minutes, still in the large build's ``kok_sim`` build and unit
+testbench builds, with only ``unit-lanedp`` finished (382 s), so there is
+no six-core figure.
 
 Lint
 ----
@@ -205,8 +209,8 @@ testbench target and the ``kok_sim`` build compile a model first, so they
 have ``BUILD_TIMEOUT`` seconds (2,700 unless set). A test that reaches its
 limit fails.
 
-The runner starts up to ``TEST_JOBS`` jobs at once (the number of cores
-unless set). The ``kok_sim`` build goes first, then each test program, the
+The runner starts up to ``TEST_JOBS`` jobs at once. Unless it is set, that
+is the number of cores, but at most one job per 2 GB of available memory. The ``kok_sim`` build goes first, then each test program, the
 unit testbenches and the top-level runs, each as soon as its harness and
 program exist. The reference model's testbench waits for every program,
 because it replays their Spike logs. The result lines are printed in list
@@ -309,8 +313,8 @@ below.
    * - ``test``
      - make target run against the mutant
    * - ``status``
-     - ``drawn``, ``killed``, ``survived``, ``timeout``, ``equivalent`` or
-       ``waived``
+     - ``drawn``, ``killed``, ``survived``, ``timeout``, ``build-timeout``,
+       ``equivalent`` or ``waived``
    * - ``note``
      - reason for ``equivalent`` (with the eqy or mcy run) or ``waived``
 
@@ -325,7 +329,9 @@ table. The first draw is 30 rows with seed 1. Two rows (``M011`` and
 ``M029``) left the table when their lines were gone, and a second draw of two
 rows with seed 2 (``M031`` and ``M032``) was committed before its first run.
 A third row, ``M012``, left the table when the address generation was
-rewritten for segment accesses, so the table holds 29 rows.
+rewritten for segment accesses. A third draw of one row with seed 3
+(``M033``) was committed before its first run and brings the table to 30
+rows.
 
 .. list-table::
    :header-rows: 1
@@ -356,16 +362,30 @@ The catching test is the unit's own testbench where one compiles the unit's
 files, and ``test`` otherwise. It can be changed by hand before the table is
 first run.
 
-``make mutants`` copies the working tree to ``build/$(BUILD)/mutants/repo``
-and runs each catching test there once without a mutant, which must pass.
-Each mutant is then written into the copy, checked with ``slang``, run, and
-taken out again. A failing check or the testbench's cycle watchdog kills the
-mutant. A build error is not a kill, and such a row is reported as
-``not-built``. A row whose line can no longer be found is reported as
-``line-gone``. A run that passes the wall-clock limit of five times the
-clean run, or two minutes at least, is a ``timeout`` and counts as a
-survivor. The clean run compiles its testbench afresh (``CCACHE_RECACHE``),
-so the limit is measured against a whole build and not against cache hits.
+``make mutants`` copies the working tree to ``build/$(BUILD)/mutants/repoN``,
+one copy per job (``MUTANT_JOBS``, 1 unless set). Each catching test first
+runs once without a mutant in a copy, and it must pass. Its model build
+there also fills ``ccache`` for the mutant builds. Each mutant is then
+written into a copy, checked with ``slang``, built, run and taken out again.
+Rows of the slowest tests start first, and each job takes the next row when
+it is free.
+
+A unit testbench target ``unit-<name>`` has a companion ``unit-<name>-build``
+that only builds its models, so the build and the run of a mutant are
+limited apart:
+
+- The build has the test target's build limit (``BUILD_TIMEOUT``, 2,700 s
+  unless set). A build error is reported as ``not-built`` and a build past
+  the limit as ``build-timeout``. Neither is a kill.
+- The run has five times the clean run's time, and two minutes at least. A
+  failing check or the testbench's cycle watchdog kills the mutant. A run
+  past the limit is a ``timeout``.
+
+``timeout``, ``build-timeout`` and ``survived`` fail the target. The mutant
+runs set ``UNIT_STOP_AT_FAILURE``, so ``unit-seq`` runs its decoder,
+sequencer and rename testbenches in that order and stops at the first that
+fails, rather than running all three. A row whose line can no longer be
+found is reported as ``line-gone``.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
@@ -399,6 +419,10 @@ blocks of statements rather than single source lines, and its branch points
 are the two arms of each ``if``. The figures, the exclusions and the cover
 points are given in the verification document.
 
+The target is not in CI. Its one run of the small build used 28 min 14 s
+of user processor time, so on two cores it would add about a quarter of an
+hour to the 70 minutes of ``.ci/run`` and pass the 75-minute limit.
+
 Formal
 ------
 
@@ -421,11 +445,14 @@ ownership property is also a concurrent assertion of the MSHR checker
 (``a_open_lines_distinct``), which runs in every line buffer and top-level
 test.
 
-Each proof has a deliberate test bug in ``dv/formal/run.py``, caught by a
-bounded task, because the PDR engine's counterexample traces could not be
-converted by the installed ``yosys-witness``. It is written
-into a copy of the design file, and the proof must fail on it. These are
-test bugs, never switches in the design.
+Each proof has deliberate test bugs in ``dv/formal/run.py``. Each is written
+into a copy of the design file, and the named task must fail on it. These
+are test bugs, never switches in the design. The installed ``yosys-witness``
+cannot convert a counterexample of the PDR engine, and SymbiYosys then ends
+the task in an error rather than a failure. The FIFO's ``prove`` task
+therefore sets ``aigsmt none``, which skips the conversion, so a PDR
+counterexample ends the task as a failure without a trace. The ``bmc`` task
+of the same file gives a trace.
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +469,8 @@ test bugs, never switches in the design.
        occupancy, with reset and flush at any time
      - ``prove`` with ABC PDR, unbounded, and ``bmc`` and cover runs to
        depth 12
-     - the count also rises on a push that is not accepted
+     - the read pointer does not wrap (``prove``), and the count also rises
+       on a push that is not accepted (``bmc``)
    * - ``mshr``
      - ``kok_lbuf_mshr`` with four read IDs: no two entries open for joins
        hold one line, the valid entries are exactly the IDs the harness saw
@@ -459,9 +487,10 @@ the AR queue, R beats come only for IDs whose AR was sent, the completion
 queue is popped only when it holds an entry, and only a popped ID is
 released. The line address that allocates is the one looked up.
 
-``make formal BUILD=small`` gave these results on the code of 2026-12-20.
-The target ended with one failure, the first FIFO bug, which is described
-in the last row.
+``make formal BUILD=small`` passed all nine of its checks on cores 2 to 7
+of the shared machine, in two runs: the whole target before the pointer bug
+was planted again (eight checks, 7 min 3 s, 1 min 55 s of processor time)
+and the FIFO proof alone after it (six checks). It now runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -471,25 +500,20 @@ in the last row.
      - Result
    * - ``fifo`` prove
      - passed, proved by ABC PDR with no bound
-   * - ``fifo`` cover
-     - passed, a pop from a full FIFO reached at step 4
+   * - ``fifo`` bmc and cover
+     - passed to depth 12, a pop from a full FIFO reached in the cover run
    * - ``fifo`` in Verilator
      - passed, 200,000 random cycles with no failed assertion
    * - ``mshr`` bmc
-     - passed to depth 16. A bound of 24 was tried first and reached depth
+     - passed to depth 16. A bound of 24 was tried once and reached depth
        16 in six minutes, each step taking about twice as long as the last
    * - ``mshr`` cover
-     - passed in a separate run of the same task, every cover point reached
-       by step 12
-   * - ``fifo`` bmc
-     - added after the run below, passed to depth 12 in a separate run
+     - passed, to depth 16
    * - deliberate bugs
-     - the MSHR bug failed its bounded proof, as it must. The first FIFO bug
-       (a read pointer that does not wrap) ended the PDR run in an error
-       rather than a counterexample, and a bounded run to depth 12 did not
-       catch it, because the out-of-range read gives a value the solver
-       may choose. It was replaced by the count bug, which the ``bmc`` task
-       catches
+     - all three caught: the FIFO pointer bug by ``prove`` (ABC PDR), the
+       FIFO count bug and the MSHR join bug by ``bmc``. A bounded run does
+       not catch the pointer bug, because the out-of-range read gives a
+       value that the solver may choose
 
 ABC PDR was also tried on the MSHR properties with no bound. It proved four
 of the six within 15 minutes and not the other two, so the proof stays
