@@ -670,6 +670,9 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Element index
      - ``vid.v``
      -
+   * - Integer extension
+     - ``vzext.vf2``, ``vzext.vf4``, ``vzext.vf8``, ``vsext.vf2``, ``vsext.vf4``, ``vsext.vf8``
+     - masked or unmasked, at every SEW and LMUL where the source EEW is at least 8
    * - Fixed point
      - ``vsaddu``, ``vsadd``, ``vssubu``, ``vssub``, ``vaaddu``, ``vaadd``, ``vasubu``, ``vasub``, ``vssrl``, ``vssra``, ``vsmul``
      - .vv, .vx, .vi where RVV defines them, every ``vxrm``

@@ -221,9 +221,6 @@ chunk select and a 6-way slot select, all from registered controls.
 cycle before the pipe's first read, that the pipe reads no vs2 from the
 banks, and that the operand is offered exactly while the micro-op is in X.
 
-Extensions are built on the stage. ``ENABLE_EXTEND`` stays off until the
-``extend`` program and the ``rgen_extend`` streams have run on both builds.
-
 Widening and narrowing plan
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

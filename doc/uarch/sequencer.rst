@@ -255,10 +255,10 @@ switched on by one line once its execution is built. These are on today:
 * ``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
   ``ENABLE_MASK_PREFIX`` and ``ENABLE_WHOLE_MOVE``: vrgather, vrgatherei16,
   the slides, vcompress, every reduction, vcpop.m, vfirst.m, vmsbf.m,
-  vmsif.m, vmsof.m, viota.m and the whole-register moves.
+  vmsif.m, vmsof.m, viota.m and the whole-register moves,
+* ``ENABLE_EXTEND``: vzext and vsext with every factor.
 
-The others are off: ``ENABLE_WIDEN_NARROW``, ``ENABLE_EXTEND`` and
-``ENABLE_SEGMENT``.
+The others are off: ``ENABLE_WIDEN_NARROW`` and ``ENABLE_SEGMENT``.
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set

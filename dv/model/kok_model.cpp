@@ -370,7 +370,7 @@ const Entry kTable[] = {
     {OPMVV, 0x07, Kind::kReduce, Alu::kRedmax, true},
 
     // mask unit
-    {OPMVV, 0x12, Kind::kExtend, Alu::kNone, false},
+    {OPMVV, 0x12, Kind::kExtend, Alu::kNone, true},
     {OPMVV, 0x14, Kind::kMaskSet, Alu::kNone, true},
     {OPMVV, 0x18, Kind::kMaskLogic, Alu::kMandn, true},
     {OPMVV, 0x19, Kind::kMaskLogic, Alu::kMand, true},

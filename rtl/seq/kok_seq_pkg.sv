@@ -96,7 +96,7 @@ package kok_seq_pkg;
   localparam logic ENABLE_CARRY = 1'b1;  // vadc, vsbc, vmadc, vmsbc
   localparam logic ENABLE_COMPARE = 1'b1;  // vms*
   localparam logic ENABLE_WIDEN_NARROW = 1'b0;  // every widening and narrowing form
-  localparam logic ENABLE_EXTEND = 1'b0;  // vzext, vsext
+  localparam logic ENABLE_EXTEND = 1'b1;  // vzext, vsext
   localparam logic ENABLE_FIXED_POINT = 1'b1;  // saturating, averaging, scaling shifts
   localparam logic ENABLE_MULTIPLY = 1'b1;  // vmul*, multiply-add, vsmul
   localparam logic ENABLE_DIVIDE = 1'b1;  // vdiv*, vrem*

@@ -147,9 +147,12 @@ package seq_ref_pkg;
           else if (vs1 == 'h11) e = '{"vfirst", K_CPOP, 0, 0};
         end
         'h12: begin
-          if (form == 0 && vs1 inside {2, 3}) e = '{"vext8", K_EXT8, 0, 0};
-          if (form == 0 && vs1 inside {4, 5}) e = '{"vext4", K_EXT4, 0, 0};
-          if (form == 0 && vs1 inside {6, 7}) e = '{"vext2", K_EXT2, 0, 0};
+          if (form == 0 && vs1 == 2) e = '{"vzext.vf8", K_EXT8, 0, 0};
+          if (form == 0 && vs1 == 3) e = '{"vsext.vf8", K_EXT8, 0, 0};
+          if (form == 0 && vs1 == 4) e = '{"vzext.vf4", K_EXT4, 0, 0};
+          if (form == 0 && vs1 == 5) e = '{"vsext.vf4", K_EXT4, 0, 0};
+          if (form == 0 && vs1 == 6) e = '{"vzext.vf2", K_EXT2, 0, 0};
+          if (form == 0 && vs1 == 7) e = '{"vsext.vf2", K_EXT2, 0, 0};
         end
         'h14: begin
           if (form == 0 && vs1 == 1) e = '{"vmsbf", K_MSBF, 0, 0};
@@ -496,6 +499,12 @@ package seq_ref_pkg;
       "vmsif": return OP_MSIF;
       "viota": return OP_IOTA;
       "vmvnr": return OP_MVNR;
+      "vzext.vf2": return OP_ZEXT2;
+      "vzext.vf4": return OP_ZEXT4;
+      "vzext.vf8": return OP_ZEXT8;
+      "vsext.vf2": return OP_SEXT2;
+      "vsext.vf4": return OP_SEXT4;
+      "vsext.vf8": return OP_SEXT8;
       default: return OP_ILLEGAL;
     endcase
   endfunction
@@ -549,6 +558,16 @@ package seq_ref_pkg;
     return op inside {OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_SMUL};
   endfunction
 
+  // element slots per source element of an extension, log2
+  function automatic int extend_log(op_e op);
+    case (op)
+      OP_ZEXT2, OP_SEXT2: return 1;
+      OP_ZEXT4, OP_SEXT4: return 2;
+      OP_ZEXT8, OP_SEXT8: return 3;
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic bit unsigned_immediate(op_e op);
     return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA, OP_RGATHER, OP_SLIDEUP, OP_SLIDEDOWN};
   endfunction
@@ -567,7 +586,7 @@ package seq_ref_pkg;
     int d = in.insn[11:7];
     int s1 = in.insn[19:15];
     int s2 = in.insn[24:20];
-    bit vector_vs1 = funct3 inside {0, 2} && op != OP_ID;
+    bit vector_vs1 = funct3 inside {0, 2} && op != OP_ID && extend_log(op) == 0;
     bit mask_dst = chained(op) || mask_logic(op);
 
     u.op = op;
@@ -665,6 +684,12 @@ package seq_ref_pkg;
     if (!(op inside {OP_MV, OP_MV_S_X, OP_ID})) begin
       u.src2_valid = 1;
       u.src2 = AREG_W'(s2 + k);
+    end
+
+    // extensions read part k mod F of source register k / F
+    if (extend_log(op) != 0) begin
+      u.src2 = AREG_W'(s2 + (k >> extend_log(op)));
+      u.src_eew = sew_e'(in.vtype[4:3] - extend_log(op));
     end
 
     // scalar operand
