@@ -104,6 +104,7 @@ interface kok_lane_if;
   );
   modport xlu(
       input pipe_cmd,
+      input mac_cmd,
       input mask_cmd,
       input net_cmd,
       input spread_cmd,
