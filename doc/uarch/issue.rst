@@ -48,8 +48,8 @@ out when it is written, so the select path only compares counts.
 Younger micro-ops can keep taking the bank slots that the oldest ready one
 needs. When the oldest entry has had its sources ready but could not go for
 four cycles, only it may be picked until it leaves. The slot table then drains
-within six cycles, so the oldest ready micro-op always leaves within a bound
-(the arithmetic queue checker asserts 16 cycles).
+within ten cycles, so the oldest ready micro-op always leaves within a bound
+(the arithmetic queue checker asserts 24 cycles).
 
 The cross-lane head waits until every register it reads is ready, including
 each register of its source group (``pgroup``), because a gather, slide or
@@ -79,8 +79,8 @@ divide runs at a time.
 
 The divider's latency depends only on SEW (``DIV_CYCLES``), so the issue unit
 counts down to the divide's last write instead of waiting for a signal from
-the lanes. When the count shows that beat 0 will be written nine cycles later,
-the unit posts that write at offset 9 of the slot table, beyond the reach of
+the lanes. When the count shows that beat 0 will be written ten cycles later,
+the unit posts that write at offset 10 of the slot table, beyond the reach of
 every pick, and beat 1 follows in the next cycle. The lanes write both beats
 on ``div_write``. Readiness is set two cycles before the last write, and
 ``written`` with it.
@@ -91,8 +91,10 @@ back the loads of the next strip behind it. With four entries the large
 build's axpy kernel found the multiply queue full and the memory queue empty
 in about a third of its cycles.
 
-Only one masked micro-op may read v0 per cycle, so a masked multiply pick
-keeps the arithmetic queue from picking a masked entry in the same cycle.
+Only one micro-op may read v0, and one its narrow sources, per cycle (see
+Pipe phases). A widening multiply takes its narrow sources through the
+spread stage like the integer pipes and starts late in the same way, with
+an early hold of its own for the two-cycle-late case.
 
 Each of the two queues can take the bank slots that the other's oldest ready
 micro-op needs. A queue whose oldest ready micro-op has been passed over for
@@ -125,17 +127,34 @@ micro-op occupies its pipe for two cycles and consecutive micro-ops of one
 instruction alternate between the pipes. An unmasked micro-op selected in
 cycle S reads its first beat in S+2, in the pipe whose phase that is. A masked
 micro-op reads v0 in S+2 and its first beat in S+3, so it goes to the other
-pipe and claims that pipe's next read slot. Because the two pipes are always
-one beat apart, their source reads fall in different banks and so do their
-writes.
+pipe and claims that pipe's next read slot. A spread micro-op (an extension
+or a widening add or subtract) does the same with its narrow sources. Because
+the two pipes are always one beat apart, their source reads fall in
+different banks and so do their writes.
+
+A masked micro-op with two spread sources starts two cycles late (see Lane,
+Spread stage). It passes through an early hold in S+2, where vs1 is read,
+and the mask hold in S+3, where v0 and vs2 are read, and reads its first
+beat in S+4 in the pipe of an unmasked pick. The queue is told, per start
+delay, whether the first read it would take is already claimed. A pick one
+cycle late in S claims the first read of S+3, and a pick two cycles late
+claims that of S+4.
+
+The v0 read and the narrow source reads are each one command per cycle,
+shared by both queues. A pick claims them two cycles on (three for the v0
+and vs2 reads of a two-cycle-late pick). The multiply head picks first and
+reports its claims to the arithmetic queue in the same cycle, and the
+claims three cycles on are registered so that the next cycle's picks of
+both queues see them.
 
 Bank schedule
 -------------
 
 Beat b of physical register p lives in bank 2(p mod 2)+b, row p/2, in every
 lane. Every bank has two read ports and one write port. The table below gives
-the cycle of each bank access relative to the select cycle S. Masked micro-ops
-add one cycle to every entry except the v0 read.
+the cycle of each bank access relative to the select cycle S. Masked and
+spread micro-ops add one cycle to every entry except the v0 and narrow
+source reads, and a masked micro-op with two spread sources adds two.
 
 .. list-table::
    :header-rows: 1
@@ -144,8 +163,11 @@ add one cycle to every entry except the v0 read.
      - Beat 0
      - Beat 1
    * - v0 read (masked only, both beats)
-     - S+2
-     - S+2
+     - S+2 (S+3 two cycles late)
+     - S+2 (S+3 two cycles late)
+   * - narrow vs1, vs2 read (spread only, both beats)
+     - S+2 (vs2 S+3 two cycles late)
+     - S+2 (vs2 S+3 two cycles late)
    * - vs1, vs2 read
      - S+2
      - S+3
@@ -171,7 +193,7 @@ add one cycle to every entry except the v0 read.
      - A+1
      - A+1
 
-The slot table holds, for the current cycle and the next six, the number of
+The slot table holds, for the current cycle and the next ten, the number of
 read ports used in each bank and whether its write port is taken. No pick
 reserves offset 1, which belongs to the load-store port. A pick adds
 its needs and the table shifts by one each cycle. No micro-op needs more than

@@ -15,12 +15,12 @@ bits with byte write enables. Beat b of physical register p is row p/2 of bank
 2(p mod 2)+b. Reads are registered in the RAM, so data is available the cycle
 after the address.
 
-Seventeen requesters can read in one cycle: the load-store port, the two v0
-beats of a masked micro-op, the cross-lane read, vs1, vs2 and old vd of each
-integer pipe, the multiplicands and the addend of the multiply-accumulate
-pipe, vs1, vs2 and old vd of the divide pipe, and old vd of a mask result in
-P1. They take bank ports in that
-order, the first request to a bank on port 0 and the second on port 1. The
+Twenty-one requesters can read in one cycle: the load-store port, the two
+v0 beats of a masked micro-op, the cross-lane read, both beats of the two
+narrow sources of the spread stage, vs1, vs2 and old vd of each integer
+pipe, the multiplicands and the addend of the multiply-accumulate pipe,
+vs1, vs2 and old vd of the divide pipe, and old vd of a mask result in P1.
+They take bank ports in that order, the first request to a bank on port 0 and the second on port 1. The
 issue unit never schedules a third, and the lane checker asserts it. The
 requester's bank and port are registered so its data can be picked from the
 right RAM output the next cycle. The load-store port's data leaves the lane
@@ -181,13 +181,21 @@ lane, so for a given lane they are one of 14 fixed chunks, selected by F
 and the part.
 
 The spread stage (``kok_xlu_spread``) sits between the bank reads and the
-integer pipes. A spread micro-op is handled like a masked one. It leaves
-the distribution register a cycle late, goes to the other pipe, and every
-lane reads both beats of its narrow source in the cycle where a masked
+integer and multiply pipes. It spreads up to two narrow sources per
+micro-op. Operand b is vs2 of an extension or of a widening ``.vv`` or
+``.vx`` op, and operand a is vs1 of a widening ``.vv`` or ``.wv`` op. The
+``.wv`` and ``.wx`` forms read their wide vs2 from the banks as usual, and
+``.wx`` needs no spread.
+
+A spread micro-op is handled like a masked one. It leaves the distribution
+register a cycle late (an integer one goes to the other pipe), and every
+lane reads both beats of each narrow source in the cycle where a masked
 micro-op reads v0 (S+2). The next cycle the stage picks each lane's chunk,
 places its bytes in the slots at the destination SEW and registers both
-beats, one register per pipe. The pipe reads no vs2 of its own, and the
-lane feeds the registered beat to X in place of the bank data.
+beats, one register per operand and pipe. The pipe reads neither source
+from the banks, and the lane feeds the registered beats to X (M1 in the
+multiply pipe) in place of the bank data. The accumulator of a widening
+multiply-add is old vd, read in M1 as for ``vmacc``.
 
 .. list-table:: Spread timing, S the select cycle
    :header-rows: 1
@@ -195,7 +203,7 @@ lane feeds the registered beat to X in place of the bank data.
    * - Cycle
      - Event
    * - S+2
-     - narrow source read, both beats, in every lane (v0 as well when masked)
+     - narrow sources read, both beats, in every lane (v0 as well when masked)
    * - S+3
      - chunks picked and spread, both beats registered for the pipe, first
        read of the wide operands (R0)
@@ -204,44 +212,39 @@ lane feeds the registered beat to X in place of the bank data.
    * - S+5, S+6
      - destination beats written
 
-The table is the masked schedule, so the bank slots, the wakeup and the
-flight record need nothing new. The narrow source takes two reads at S+2,
-one in each bank of its parity, and v0 takes at most one more in each of
-its own, so no bank is read three times. The source is read two cycles
-after select, as v0 is, so its producer has already written both beats. An
-op that needs no spread keeps its schedule and its latency.
+The narrow reads take at most two reads of a bank at S+2, with one
+exception. A masked micro-op with two spread sources whose v0, vs1 and vs2
+have the same bank parity would need three reads of each of two banks,
+which the slot table never grants. Every masked micro-op with two spread
+sources therefore starts two cycles late. It reads vs1 at S+2, v0 and vs2
+at S+3, and its wide operands from S+4 on in the same pipe as an unmasked
+micro-op picked in S. The spread vs1 waits one cycle in an early register of
+the stage before it is loaded with vs2. The issue unit keeps the pick that
+would meet these reads off (see Issue, Pipe phases).
+
+The command of a widening micro-op carries two SEWs. ``sew`` is the
+destination SEW and sets the active bytes, the v0 bits and the element
+index. ``data_sew`` is the source SEW, which the datapath and the scalar
+replication use. They are equal for every other op.
 
 Both source beats are read at once because, within one destination beat,
 some lanes need source beat 0 and others beat 1. The stage registers both
 destination beats together, and a pipe starts a micro-op at most every
-other cycle, so one register per pipe is enough. The path in the
-spread cycle is the bank output select, a route across the lanes, a 14-way
-chunk select and a 6-way slot select, all from registered controls.
-``kok_xlu_spread_check`` asserts that the narrow read comes exactly one
-cycle before the pipe's first read, that the pipe reads no vs2 from the
-banks, and that the operand is offered exactly while the micro-op is in X.
+other cycle, so one register per operand and pipe is enough. The path in
+the spread cycle is the bank output select, a route across the lanes, a
+14-way chunk select, a 6-way slot select and, for operand a, the early
+register select, all from registered controls. ``kok_xlu_spread_check``
+asserts that every narrow read comes exactly one cycle before the pipe's
+first read (two for the early vs1 read), that the pipe reads no spread
+source from the banks, and that each operand is offered exactly while the
+micro-op is in X.
 
-Widening and narrowing plan
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Narrowing plan
+^^^^^^^^^^^^^^
 
-The widening and narrowing forms are not built. We plan to run them as
-follows.
+The narrowing shifts and clips are not built and still trap as illegal
+instructions. We plan to run them as follows.
 
-- Widening ``.vv`` and ``.vx`` spread vs1 and vs2 with F = 2, ``.wv`` spreads
-  vs1 only and ``.wx`` needs no spread. The pipe command gains a datapath
-  SEW (the source SEW) next to the element SEW, which sets the active
-  bytes, the v0 bits and the slots. A second pair of narrow reads and a
-  second operand register per pipe carry vs1.
-- A masked ``.vv`` micro-op would read v0 and two narrow sources at S+2. When
-  all three physical registers have the same parity that is three reads of
-  one bank, which the slot table can never grant. Such a micro-op reads vs1
-  at S+2 and v0 and vs2 at S+3, holds the spread vs1 one more cycle, and
-  starts its pipe two cycles late. The arithmetic queue then has to claim
-  the read slot two cycles ahead.
-- The widening multiplies and multiply-adds take the same operands into the
-  multiply-accumulate pipe, with a third operand register and the same late
-  start in the multiply queue. The accumulator is old vd, read in M1 as
-  today.
 - A narrowing micro-op reads vs2 registers 2j and 2j+1 and runs four beats
   in its pipe, in place in every lane, because each lane holds its own wide
   elements. The shift amounts of ``.wv`` come through the spread stage (part

@@ -188,9 +188,12 @@ fragment, which every lane receives in its P2 stage.
 With LMUL above 1 each micro-op reads the previous micro-op's destination as
 old vd, so the mask destination is built as a renamed chain.
 
-The spread stage built for ``vzext`` and ``vsext`` sits on the same network
-and is described with the lane datapath (Lane, Widening, narrowing and
-extension). The widening and narrowing forms are not built.
+The spread stage (``kok_xlu_spread``) sits on the same network and is
+described with the lane datapath (Lane, Widening, narrowing and extension).
+It feeds the narrow sources of the extensions, the widening adds and
+subtracts and the widening multiplies to the two integer pipes and the
+multiply pipe, with one pair of operand registers per pipe. The narrowing
+pack is not built.
 
 Permutation, reduction and mask engines
 ---------------------------------------
@@ -465,7 +468,8 @@ command to result of each operation at full rate.
 Limitations
 ~~~~~~~~~~~
 
-* Widening and narrowing spreads are not built.
+* The narrowing pack is not built, so vnsrl, vnsra, vnclipu and vnclip
+  still trap.
 * The sequencer still traps the instructions of these engines, because
   their classes stay switched off until the cross-lane top-level programs
   have passed on both builds. Only ``vmv.x.s`` runs at the top level through

@@ -8,6 +8,7 @@ package kok_exec_pkg;
   localparam int unsigned PIPE_ALU = 0;
   localparam int unsigned PIPE_FXP = 1;
   localparam int unsigned PIPE_MAC = 2;
+  localparam int unsigned SPREAD_PIPES = 3;  // the integer pipes and the multiply pipe
   localparam int unsigned SAT_PIPES = 3;  // pipes that report saturation
   localparam int unsigned READ_PORTS = 2;  // per bank
   localparam int unsigned BANK_W = $clog2(BANKS);
@@ -23,7 +24,7 @@ package kok_exec_pkg;
   // pick ever reserves offset 1, which is left to the load-store port. A
   // masked micro-op reads v0 first and runs every later access one cycle
   // later than an unmasked one.
-  localparam int unsigned SLOT_OFFSETS = 10;
+  localparam int unsigned SLOT_OFFSETS = 11;
   localparam int unsigned OFF_PORT = 1;
   localparam int unsigned OFF_MASK_READ = 2;
   localparam int unsigned OFF_SRC_READ = 2;
@@ -36,6 +37,7 @@ package kok_exec_pkg;
   localparam int unsigned OFF_NET_READ = 2;
   localparam int unsigned OFF_SPREAD_READ = 2;  // both beats of a narrow source
   localparam int unsigned MASK_DELAY = 1;
+  localparam int unsigned LATE_DELAY = 2;  // masked, with two spread sources
   // The divider posts each result write beyond the reach of every pick.
   localparam int unsigned OFF_POST = SLOT_OFFSETS - 1;
 
@@ -68,7 +70,8 @@ package kok_exec_pkg;
     logic              valid;
     logic              beat;
     op_e               op;
-    sew_e              sew;
+    sew_e              sew;       // element width, sets the active bytes and v0 bits
+    sew_e              data_sew;  // datapath width, the source SEW of a widening op
     vxrm_e             vxrm;
     logic [VL_W-1:0]   vl;
     logic [VL_W-1:0]   vstart;
@@ -102,11 +105,15 @@ package kok_exec_pkg;
     logic [ROB_IDX_W-1:0] rob_idx;
   } net_cmd_t;
 
-  // Narrow source read for the spread stage, one cycle ahead of the first
-  // read of the wide operands.
+  // Narrow source reads for the spread stage, one cycle ahead of the first
+  // read of the wide operands. A read of operand a marked early comes one
+  // cycle sooner still and is held a cycle longer.
   typedef struct packed {
     logic              valid;
-    logic              pipe;
+    logic [1:0]        pipe;
+    logic              a_valid;
+    logic              a_early;
+    logic [PREG_W-1:0] preg_a;
     logic              b_valid;
     logic [PREG_W-1:0] preg_b;
     logic [1:0]        factor_log;  // element slots per source element, log2
@@ -176,44 +183,71 @@ package kok_exec_pkg;
         OP_MADC, OP_MSBC};
   endfunction
 
-  // Extensions take vs2 through the spread stage of the operand network.
+  // SPREAD OPERANDS
+  // Widening ops run the datapath at the source SEW on 2*SEW element slots.
+  function automatic logic widening_op(op_e op);
+    return op inside {OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W,
+        OP_WSUB_W, OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS};
+  endfunction
+
+  // Element slots per narrow source element, log2.
   function automatic logic [1:0] spread_log(op_e op);
     unique case (op)
       OP_ZEXT2, OP_SEXT2: return 2'd1;
       OP_ZEXT4, OP_SEXT4: return 2'd2;
       OP_ZEXT8, OP_SEXT8: return 2'd3;
-      default:            return 2'd0;
+      default:            return widening_op(op) ? 2'd1 : 2'd0;
     endcase
   endfunction
 
-  function automatic logic spread_op(op_e op);
-    return spread_log(op) != 2'd0;
+  // Operand a is vs1 spread, and operand b is vs2 spread.
+  function automatic logic spreads_a(uop_t uop);
+    return widening_op(uop.op) && uop.src1_valid && !uop.use_scalar;
   endfunction
 
-  // A masked or spread micro-op starts its pipe one cycle late.
-  function automatic logic late_start(uop_t uop);
-    return uop.mask_valid || spread_op(uop.op);
+  function automatic logic spreads_b(uop_t uop);
+    return spread_log(uop.op) != 2'd0 && !(uop.op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W,
+        OP_WSUB_W});
+  endfunction
+
+  function automatic logic spread_uop(uop_t uop);
+    return spreads_a(uop) || spreads_b(uop);
+  endfunction
+
+  // Cycles by which a micro-op starts its pipe late. A masked or spread
+  // micro-op reads v0 or its narrow sources first. A masked one with two
+  // spread sources reads vs1 first and then v0 and vs2, because the three
+  // registers can share a bank parity and a bank has two read ports.
+  function automatic logic [1:0] start_delay(uop_t uop);
+    if (uop.mask_valid && spreads_a(uop) && spreads_b(uop)) return 2'(LATE_DELAY);
+    return (uop.mask_valid || spread_uop(uop)) ? 2'(MASK_DELAY) : 2'd0;
   endfunction
 
   // Bank accesses of an integer pipe micro-op, relative to its select cycle.
   function automatic bank_slots_t arith_slots(ruop_t ruop);
     bank_slots_t result = '0;
-    int unsigned shift = late_start(ruop.uop) ? MASK_DELAY : 0;
+    int unsigned shift = int'(start_delay(ruop.uop));
+    int unsigned late = (shift == LATE_DELAY) ? 1 : 0;
     logic pack = mask_result_op(ruop.uop.op);
-    logic spread = spread_op(ruop.uop.op);
+    logic spread_a = spreads_a(ruop.uop);
+    logic spread_b = spreads_b(ruop.uop);
     if (ruop.uop.mask_valid) begin
-      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b0);
-      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b1);
+      result = add_read(result, OFF_MASK_READ + late, ruop.pmask, 1'b0);
+      result = add_read(result, OFF_MASK_READ + late, ruop.pmask, 1'b1);
     end
-    if (spread) begin
-      result = add_read(result, OFF_SPREAD_READ, ruop.psrc2, 1'b0);
-      result = add_read(result, OFF_SPREAD_READ, ruop.psrc2, 1'b1);
+    if (spread_a) begin
+      result = add_read(result, OFF_SPREAD_READ, ruop.psrc1, 1'b0);
+      result = add_read(result, OFF_SPREAD_READ, ruop.psrc1, 1'b1);
+    end
+    if (spread_b) begin
+      result = add_read(result, OFF_SPREAD_READ + late, ruop.psrc2, 1'b0);
+      result = add_read(result, OFF_SPREAD_READ + late, ruop.psrc2, 1'b1);
     end
     for (int unsigned b = 0; b < BEATS; b++) begin
-      if (ruop.uop.src1_valid && !ruop.uop.use_scalar) begin
+      if (ruop.uop.src1_valid && !ruop.uop.use_scalar && !spread_a) begin
         result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc1, b[0]);
       end
-      if (ruop.uop.src2_valid && !spread) begin
+      if (ruop.uop.src2_valid && !spread_b) begin
         result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc2, b[0]);
       end
       if (ruop.uop.old_valid) begin
@@ -237,17 +271,28 @@ package kok_exec_pkg;
   // for the merge, is read one cycle after the multiplicands.
   function automatic bank_slots_t mac_slots(ruop_t ruop);
     bank_slots_t result = '0;
-    int unsigned shift = ruop.uop.mask_valid ? MASK_DELAY : 0;
+    int unsigned shift = int'(start_delay(ruop.uop));
+    int unsigned late = (shift == LATE_DELAY) ? 1 : 0;
     logic swap = multiplies_old(ruop.uop.op);
+    logic spread_a = spreads_a(ruop.uop);
+    logic spread_b = spreads_b(ruop.uop);
     if (ruop.uop.mask_valid) begin
-      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b0);
-      result = add_read(result, OFF_MASK_READ, ruop.pmask, 1'b1);
+      result = add_read(result, OFF_MASK_READ + late, ruop.pmask, 1'b0);
+      result = add_read(result, OFF_MASK_READ + late, ruop.pmask, 1'b1);
+    end
+    if (spread_a) begin
+      result = add_read(result, OFF_SPREAD_READ, ruop.psrc1, 1'b0);
+      result = add_read(result, OFF_SPREAD_READ, ruop.psrc1, 1'b1);
+    end
+    if (spread_b) begin
+      result = add_read(result, OFF_SPREAD_READ + late, ruop.psrc2, 1'b0);
+      result = add_read(result, OFF_SPREAD_READ + late, ruop.psrc2, 1'b1);
     end
     for (int unsigned b = 0; b < BEATS; b++) begin
-      if (ruop.uop.src1_valid && !ruop.uop.use_scalar) begin
+      if (ruop.uop.src1_valid && !ruop.uop.use_scalar && !spread_a) begin
         result = add_read(result, OFF_SRC_READ + shift + b, ruop.psrc1, b[0]);
       end
-      if (swap ? ruop.uop.old_valid : ruop.uop.src2_valid) begin
+      if (swap ? ruop.uop.old_valid : ruop.uop.src2_valid && !spread_b) begin
         result = add_read(result, OFF_SRC_READ + shift + b, swap ? ruop.pold : ruop.psrc2, b[0]);
       end
       if (swap ? ruop.uop.src2_valid : ruop.uop.old_valid) begin
@@ -352,15 +397,16 @@ package kok_exec_pkg;
     cmd.valid = 1'b1;
     cmd.beat = 1'b0;
     cmd.op = ruop.uop.op;
-    cmd.sew = ruop.uop.sew;
+    cmd.sew = widening_op(ruop.uop.op) ? ruop.uop.dst_eew : ruop.uop.sew;
+    cmd.data_sew = ruop.uop.sew;
     cmd.vxrm = ruop.uop.vxrm;
     cmd.vl = ruop.uop.vl;
     cmd.vstart = ruop.uop.vstart;
     cmd.elem_base = ruop.uop.elem_base;
     cmd.use_scalar = ruop.uop.use_scalar;
     cmd.scalar = ruop.uop.scalar;
-    cmd.src1_valid = ruop.uop.src1_valid && !ruop.uop.use_scalar;
-    cmd.src2_valid = ruop.uop.src2_valid && !spread_op(ruop.uop.op);
+    cmd.src1_valid = ruop.uop.src1_valid && !ruop.uop.use_scalar && !spreads_a(ruop.uop);
+    cmd.src2_valid = ruop.uop.src2_valid && !spreads_b(ruop.uop);
     cmd.old_valid = ruop.uop.old_valid;
     cmd.mask_valid = ruop.uop.mask_valid;
     cmd.psrc1 = ruop.psrc1;

@@ -168,7 +168,13 @@ module kok_issue
   bank_slots_t slots_with_mul;
   bank_slots_t mul_want;
   bank_slots_t post_want;
-  logic mul_mask_taken;
+  logic [1:0] mul_mask_taken;
+  logic [1:0] mul_spread_taken;
+  logic mask_next;  // v0 read two cycles on, taken by an earlier pick
+  logic spread_next;  // spread read two cycles on, taken by an earlier pick
+  logic [1:0] mask_busy;
+  logic [1:0] spread_busy;
+  spread_cmd_t mul_spread_req;
   bank_slots_t slots_next;
   bank_slots_t net_want;
   bank_slots_t arith_want;
@@ -180,11 +186,14 @@ module kok_issue
   // QUEUES
   logic arith_sel;
   ruop_t arith_sel_ruop;
-  logic arith_sel_masked;
+  logic [1:0] arith_sel_delay;
   logic arith_sel_pipe;
   bank_slots_t arith_sel_slots;
   logic r0_pipe;
-  logic r0_claimed;
+  logic [LATE_DELAY:0] delay_blocked;
+  logic sel_late_q;  // picked last cycle, one cycle late
+  logic sel_later_q;  // picked last cycle, two cycles late
+  logic sel_later_qq;  // picked two cycles ago, two cycles late
   logic [PHYS_REGS-1:0] arith_pregs;
   logic arith_starving;
   logic mul_starving;
@@ -203,12 +212,13 @@ module kok_issue
       .select_enable (select_enable && !mul_starving && !stream_hold),
       .preg_ready    (preg_ready),
       .slots_used    (slots_with_mul),
-      .mask_taken    (mul_mask_taken),
+      .mask_busy     (mask_busy),
+      .spread_busy   (spread_busy),
       .r0_pipe       (r0_pipe),
-      .r0_claimed    (r0_claimed),
+      .delay_blocked (delay_blocked),
       .sel_valid     (arith_sel),
       .sel_ruop      (arith_sel_ruop),
-      .sel_masked    (arith_sel_masked),
+      .sel_delay     (arith_sel_delay),
       .sel_pipe      (arith_sel_pipe),
       .sel_slots     (arith_sel_slots),
       .pregs         (arith_pregs),
@@ -400,12 +410,16 @@ module kok_issue
       .preg_ready    (preg_ready),
       .slots_used    (slots_with_net),
       .want          (mul_want),
+      .mask_next     (mask_next),
+      .spread_next   (spread_next),
       .mask_taken    (mul_mask_taken),
+      .spread_taken  (mul_spread_taken),
       .arith_starving(arith_starving),
       .starving      (mul_starving),
       .mask_valid    (mul_mask_valid),
       .mask_preg     (mul_mask_preg),
       .mask_elem_base(mul_mask_elem_base),
+      .spread_req    (mul_spread_req),
       .mac_cmd       (lanes.mac_cmd),
       .div_cmd       (lanes.div_cmd),
       .div_write     (lanes.div_write),
@@ -424,10 +438,10 @@ module kok_issue
   // DISTRIBUTION
   // A selected micro-op is registered once before its commands are loaded, so
   // every lane command comes from a flop and no pick reserves offset 1.
-  logic  dist_valid;
-  ruop_t dist_ruop;
-  logic  dist_masked;
-  logic  dist_pipe;
+  logic        dist_valid;
+  ruop_t       dist_ruop;
+  logic  [1:0] dist_delay;
+  logic        dist_pipe;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -440,7 +454,7 @@ module kok_issue
       net_dist_first <= net_go && stream_first;
     end
     dist_ruop <= arith_sel_ruop;
-    dist_masked <= arith_sel_masked;
+    dist_delay <= arith_sel_delay;
     dist_pipe <= arith_sel_pipe;
     net_dist_preg <= stream_preg;
     net_dist_beat <= stream_beat;
@@ -456,11 +470,21 @@ module kok_issue
   // PIPE SEQUENCING
   // Pipe r0_pipe reads its first beat two cycles after select. The pipes
   // alternate, so an instruction's micro-ops alternate between them and their
-  // banks never meet.
-  logic mask_hold_valid;
+  // banks never meet. A micro-op that starts late waits in the early hold
+  // and the mask hold. Each first read it can take is claimed here ahead of
+  // every later pick.
+  logic early_valid;  // two cycles late, vs1 read
+  logic early_report;
+  logic early_pipe;
+  ruop_t early_hold;
+  logic mask_hold_valid;  // v0 and narrow vs2 read
   logic mask_hold_report;  // exec_commit and no squash since select
   logic mask_hold_pipe;
   ruop_t mask_hold;
+  logic spread_pipe;
+  uop_t spread_uop_sel;
+  logic [PREG_W-1:0] spread_preg_a;
+  logic [PREG_W-1:0] spread_preg_b;
   logic [INT_PIPES-1:0] pipe_start;
   ruop_t start_ruop;
   pipe_cmd_t pipe_cmd[INT_PIPES];
@@ -470,17 +494,49 @@ module kok_issue
 
   assign start_ruop = mask_hold_valid ? mask_hold : dist_ruop;
 
+  // The early hold sends the vs2 read of a two-cycle-late micro-op, and the
+  // distribution register every other spread read.
+  assign spread_pipe = early_valid ? early_pipe : dist_pipe;
+  assign spread_uop_sel = early_valid ? early_hold.uop : dist_ruop.uop;
+  assign spread_preg_a = early_valid ? early_hold.psrc1 : dist_ruop.psrc1;
+  assign spread_preg_b = early_valid ? early_hold.psrc2 : dist_ruop.psrc2;
+
   always_comb begin
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
-      pipe_start[p] = (dist_valid && !dist_masked && dist_pipe == 1'(p))
+      pipe_start[p] = (dist_valid && dist_delay == 2'd0 && dist_pipe == 1'(p))
           || (mask_hold_valid && mask_hold_pipe == 1'(p));
+    end
+  end
+
+  assign delay_blocked[0] = sel_late_q || sel_later_qq;
+  assign delay_blocked[1] = sel_later_q;
+  assign delay_blocked[2] = 1'b0;
+
+  // SINGLE READ COMMANDS
+  // The v0 read and the spread reads are one command each per cycle. The
+  // multiply head picks first, and a pick two cycles late holds both
+  // commands three cycles on, which the next cycle's picks see as taken.
+  assign mask_busy = {mul_mask_taken[1], mask_next || mul_mask_taken[0]};
+  assign spread_busy = {mul_spread_taken[1], spread_next || mul_spread_taken[0]};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mask_next   <= 1'b0;
+      spread_next <= 1'b0;
+    end else begin
+      mask_next   <= mul_mask_taken[1] || (arith_sel && arith_sel_delay == 2'(LATE_DELAY));
+      spread_next <= mul_spread_taken[1] || (arith_sel && arith_sel_delay == 2'(LATE_DELAY));
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       r0_pipe <= 1'(PIPE_FXP);
-      r0_claimed <= 1'b0;
+      sel_late_q <= 1'b0;
+      sel_later_q <= 1'b0;
+      sel_later_qq <= 1'b0;
+      early_valid <= 1'b0;
+      early_report <= 1'b0;
       mask_hold_valid <= 1'b0;
       mask_hold_report <= 1'b0;
       for (int unsigned p = 0; p < INT_PIPES; p++) pipe_cmd[p].valid <= 1'b0;
@@ -489,11 +545,18 @@ module kok_issue
       spread_cmd.valid <= 1'b0;
     end else begin
       r0_pipe <= !r0_pipe;
-      r0_claimed <= arith_sel && arith_sel_masked;
-      mask_hold_valid <= dist_valid && dist_masked;
-      mask_hold_report <= dist_ruop.uop.exec_commit && !ctrl.squash;
-      mask_cmd.valid <= (dist_valid && dist_masked && dist_ruop.uop.mask_valid) || mul_mask_valid;
-      spread_cmd.valid <= dist_valid && spread_op(dist_ruop.uop.op);
+      sel_late_q <= arith_sel && arith_sel_delay == 2'(MASK_DELAY);
+      sel_later_q <= arith_sel && arith_sel_delay == 2'(LATE_DELAY);
+      sel_later_qq <= sel_later_q;
+      early_valid <= dist_valid && dist_delay == 2'(LATE_DELAY);
+      early_report <= dist_ruop.uop.exec_commit && !ctrl.squash;
+      mask_hold_valid <= (dist_valid && dist_delay == 2'(MASK_DELAY)) || early_valid;
+      mask_hold_report <= (early_valid ? early_report : dist_ruop.uop.exec_commit)
+          && !ctrl.squash;
+      mask_cmd.valid <= (dist_valid && dist_delay == 2'(MASK_DELAY) && dist_ruop.uop.mask_valid)
+          || early_valid || mul_mask_valid;
+      spread_cmd.valid <= (dist_valid && spread_uop(dist_ruop.uop)) || early_valid
+          || mul_spread_req.valid;
       net_cmd.valid <= net_dist_valid;
       for (int unsigned p = 0; p < INT_PIPES; p++) begin
         if (pipe_cmd[p].valid && !pipe_cmd[p].beat) pipe_cmd[p].beat <= 1'b1;
@@ -504,21 +567,44 @@ module kok_issue
   end
 
   always_ff @(posedge clk) begin
-    mask_hold <= dist_ruop;
-    mask_hold_pipe <= dist_pipe;
-    mask_cmd.preg <= mul_mask_valid ? mul_mask_preg : dist_ruop.pmask;
-    mask_cmd.elem_base <= mul_mask_valid ? mul_mask_elem_base : dist_ruop.uop.elem_base;
+    early_hold <= dist_ruop;
+    early_pipe <= dist_pipe;
+    mask_hold <= early_valid ? early_hold : dist_ruop;
+    mask_hold_pipe <= early_valid ? early_pipe : dist_pipe;
+    if (mul_mask_valid) begin
+      mask_cmd.preg <= mul_mask_preg;
+      mask_cmd.elem_base <= mul_mask_elem_base;
+    end else begin
+      mask_cmd.preg <= early_valid ? early_hold.pmask : dist_ruop.pmask;
+      mask_cmd.elem_base <= early_valid ? early_hold.uop.elem_base : dist_ruop.uop.elem_base;
+    end
     net_cmd.op <= stream_ruop.uop.op;
     net_cmd.sew <= stream_ruop.uop.sew;
     net_cmd.preg <= net_dist_preg;
     net_cmd.beat <= net_dist_beat;
     net_cmd.rob_idx <= stream_ruop.rob_idx;
-    spread_cmd.pipe <= dist_pipe;
-    spread_cmd.b_valid <= 1'b1;
-    spread_cmd.preg_b <= dist_ruop.psrc2;
-    spread_cmd.factor_log <= spread_log(dist_ruop.uop.op);
-    spread_cmd.part <= 3'(dist_ruop.uop.index);
-    spread_cmd.sew <= dist_ruop.uop.sew;
+    if (mul_spread_req.valid) begin
+      spread_cmd.pipe <= mul_spread_req.pipe;
+      spread_cmd.a_valid <= mul_spread_req.a_valid;
+      spread_cmd.a_early <= mul_spread_req.a_early;
+      spread_cmd.preg_a <= mul_spread_req.preg_a;
+      spread_cmd.b_valid <= mul_spread_req.b_valid;
+      spread_cmd.preg_b <= mul_spread_req.preg_b;
+      spread_cmd.factor_log <= mul_spread_req.factor_log;
+      spread_cmd.part <= mul_spread_req.part;
+      spread_cmd.sew <= mul_spread_req.sew;
+    end else begin
+      spread_cmd.pipe <= 2'(spread_pipe);
+      spread_cmd.a_valid <= !early_valid && spreads_a(spread_uop_sel);
+      spread_cmd.a_early <= !early_valid && dist_delay == 2'(LATE_DELAY);
+      spread_cmd.preg_a <= spread_preg_a;
+      spread_cmd.b_valid <= spreads_b(spread_uop_sel)
+          && (early_valid || dist_delay != 2'(LATE_DELAY));
+      spread_cmd.preg_b <= spread_preg_b;
+      spread_cmd.factor_log <= spread_log(spread_uop_sel.op);
+      spread_cmd.part <= 3'(spread_uop_sel.index);
+      spread_cmd.sew <= spread_uop_sel.dst_eew;
+    end
   end
 
   assign lanes.pipe_cmd = pipe_cmd;
@@ -668,6 +754,7 @@ module kok_issue
   always_comb begin
     preg.issue_busy = arith_pregs | mul_pregs | xlu_pregs | mem_pregs;
     if (dist_valid) preg.issue_busy |= ruop_pregs(dist_ruop);
+    if (early_valid) preg.issue_busy |= ruop_pregs(early_hold);
     if (mask_hold_valid) preg.issue_busy |= ruop_pregs(mask_hold);
     if (stream_active || net_dist_valid) preg.issue_busy |= ruop_pregs(stream_ruop);
     if (net_cmd.valid) preg.issue_busy |= preg_bit(1'b1, net_cmd.preg);

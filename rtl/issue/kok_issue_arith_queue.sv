@@ -22,13 +22,14 @@ module kok_issue_arith_queue
     input logic                        select_enable,
     input logic        [PHYS_REGS-1:0] preg_ready,
     input bank_slots_t                 slots_used,
-    input logic                        mask_taken,     // the multiply head reads v0 this cycle
+    input logic        [          1:0] mask_busy,      // v0 read two, three cycles on, taken
+    input logic        [          1:0] spread_busy,    // spread read two, three cycles on, taken
     input logic                        r0_pipe,        // pipe whose first read is next cycle
-    input logic                        r0_claimed,     // that read slot is taken
+    input logic        [LATE_DELAY:0]  delay_blocked,  // per start delay, its first read is taken
 
     output logic        sel_valid,
     output ruop_t       sel_ruop,
-    output logic        sel_masked,  // starts late, masked or spread
+    output logic [1:0]  sel_delay,  // start delay, see start_delay()
     output logic        sel_pipe,
     output bank_slots_t sel_slots,
 
@@ -50,6 +51,7 @@ module kok_issue_arith_queue
   logic        [STARVE_W-1:0] starve_count;
   logic        [   DEPTH-1:0] pick;
   logic        [   DEPTH-1:0] target_pipe;
+  logic        [         1:0] delay         [DEPTH];
   logic        [   DEPTH-1:0] free_slot;
   logic        [  SLOT_W-1:0] push_slot;
   logic        [  SLOT_W-1:0] pick_slot;
@@ -85,16 +87,19 @@ module kok_issue_arith_queue
   assign push_commit = committed_now(push_ruop.rob_idx, commit_valid, commit_rob_idx);
 
   // CANDIDATES
-  // A masked micro-op reads v0 first, and a spread micro-op its narrow
-  // source, so its first source read falls in the slot after next and it
-  // goes to the other pipe.
+  // A micro-op that starts one cycle late has its first source read in the
+  // slot after next and goes to the other pipe. One that starts two cycles
+  // late goes back to the same pipe, two of its read cycles later.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      target_pipe[i] = late_start(entries[i].uop) ? !r0_pipe : r0_pipe;
+      delay[i] = start_delay(entries[i].uop);
+      target_pipe[i] = delay[i][0] ? !r0_pipe : r0_pipe;
       sources_met[i] = valid[i] && sources_ready(entries[i], preg_ready);
       candidate[i] = select_enable && sources_met[i] && pipe_allowed(
-          entries[i].uop.unit, target_pipe[i]) && (late_start(entries[i].uop) || !r0_claimed) &&
-          !(entries[i].uop.mask_valid && mask_taken) && slots_fit(slots_used, entry_slots[i]) &&
+          entries[i].uop.unit, target_pipe[i]) && !delay_blocked[delay[i]] &&
+          !(entries[i].uop.mask_valid && mask_busy[delay[i] == 2'(LATE_DELAY)]) &&
+          !(spread_uop(entries[i].uop) && spread_busy[0]) &&
+          !(delay[i] == 2'(LATE_DELAY) && spread_busy[1]) && slots_fit(slots_used, entry_slots[i]) &&
           (!hold_younger || oldest[i]);
     end
   end
@@ -135,7 +140,7 @@ module kok_issue_arith_queue
 
   assign sel_valid  = |pick;
   assign sel_ruop   = entries[pick_slot];
-  assign sel_masked = late_start(entries[pick_slot].uop);
+  assign sel_delay  = delay[pick_slot];
   assign sel_pipe   = target_pipe[pick_slot];
   assign sel_slots  = entry_slots[pick_slot];
 

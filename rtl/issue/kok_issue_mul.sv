@@ -20,14 +20,22 @@ module kok_issue_mul
     input  logic        [PHYS_REGS-1:0] preg_ready,
     input  bank_slots_t                 slots_used,
     output bank_slots_t                 want,
-    output logic                        mask_taken,      // v0 read claimed this cycle
+    // Single read commands shared with the arithmetic queue, by cycle after
+    // the pick: index 0 is two cycles later, index 1 three.
+    input  logic                        mask_next,       // v0 read two cycles on, taken
+    input  logic                        spread_next,     // spread read two cycles on, taken
+    output logic        [          1:0] mask_taken,      // v0 reads claimed by this pick
+    output logic        [          1:0] spread_taken,    // spread reads claimed by this pick
     input  logic                        arith_starving,
     output logic                        starving,
 
-    // v0 read two cycles after a masked pick
+    // v0 read two cycles after a masked pick, three when two cycles late
     output logic              mask_valid,
     output logic [PREG_W-1:0] mask_preg,
     output logic [  VL_W-1:0] mask_elem_base,
+
+    // narrow source reads of a widening multiply
+    output spread_cmd_t spread_req,
 
     // lane commands
     output pipe_cmd_t   mac_cmd,
@@ -91,6 +99,8 @@ module kok_issue_mul
   logic div_active;
   logic head_ready;
   int unsigned head_shift;
+  logic [1:0] head_mask_reads;
+  logic [1:0] head_spread_reads;
 
   // STARVATION GUARD
   // The arithmetic queue and this head can take each other's bank slots. A
@@ -114,8 +124,18 @@ module kok_issue_mul
 
   assign head_ready = select_enable && head_valid && all_sources_ready(
       head, preg_ready
-  ) && (starving || !arith_starving);
-  assign head_shift = head.uop.mask_valid ? MASK_DELAY : 0;
+  ) && (starving || !arith_starving) && !(head_mask_reads[0] && mask_next)
+      && !(head_spread_reads[0] && spread_next);
+  assign head_shift = int'(start_delay(head.uop));
+
+  // v0 and narrow source reads, two and three cycles after the pick
+  always_comb begin
+    head_mask_reads = '0;
+    head_spread_reads = '0;
+    if (head.uop.mask_valid) head_mask_reads[head_shift == LATE_DELAY] = 1'b1;
+    head_spread_reads[0] = spread_uop(head.uop);
+    head_spread_reads[1] = head_shift == LATE_DELAY;
+  end
 
   always_comb begin
     mac_want = '0;
@@ -131,7 +151,8 @@ module kok_issue_mul
       slots_used, div_slots(head)
   );
   assign pop = mac_sel || div_sel;
-  assign mask_taken = pop && head.uop.mask_valid;
+  assign mask_taken = pop ? head_mask_reads : '0;
+  assign spread_taken = pop ? head_spread_reads : '0;
 
   always_comb begin
     want = '0;
@@ -148,6 +169,10 @@ module kok_issue_mul
   logic  dist_valid;
   logic  dist_div;
   ruop_t dist_ruop;
+  logic  [1:0] dist_delay;
+  logic  early_valid;  // two cycles late, vs1 read
+  logic  early_report;
+  ruop_t early_hold;
   logic  hold_valid;
   logic  hold_report;  // exec_commit and no squash since select
   logic  hold_div;
@@ -159,28 +184,53 @@ module kok_issue_mul
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      dist_valid  <= 1'b0;
-      hold_valid  <= 1'b0;
-      hold_report <= 1'b0;
+      dist_valid   <= 1'b0;
+      early_valid  <= 1'b0;
+      early_report <= 1'b0;
+      hold_valid   <= 1'b0;
+      hold_report  <= 1'b0;
     end else begin
-      dist_valid  <= pop;
-      hold_valid  <= dist_valid && dist_ruop.uop.mask_valid;
-      hold_report <= dist_ruop.uop.exec_commit && !squash;
+      dist_valid   <= pop;
+      early_valid  <= dist_valid && dist_delay == 2'(LATE_DELAY);
+      early_report <= dist_ruop.uop.exec_commit && !squash;
+      hold_valid   <= (dist_valid && dist_delay == 2'(MASK_DELAY)) || early_valid;
+      hold_report  <= (early_valid ? early_report : dist_ruop.uop.exec_commit) && !squash;
     end
     dist_div <= div_sel;
     dist_ruop <= head;
-    hold_div <= dist_div;
-    hold <= dist_ruop;
+    dist_delay <= start_delay(head.uop);
+    early_hold <= dist_ruop;
+    hold_div <= early_valid ? 1'b0 : dist_div;
+    hold <= early_valid ? early_hold : dist_ruop;
   end
 
-  assign mask_valid = dist_valid && dist_ruop.uop.mask_valid;
-  assign mask_preg = dist_ruop.pmask;
-  assign mask_elem_base = dist_ruop.uop.elem_base;
+  assign mask_valid = (dist_valid && dist_delay == 2'(MASK_DELAY) && dist_ruop.uop.mask_valid)
+      || early_valid;
+  assign mask_preg = early_valid ? early_hold.pmask : dist_ruop.pmask;
+  assign mask_elem_base = early_valid ? early_hold.uop.elem_base : dist_ruop.uop.elem_base;
 
-  // A masked micro-op leaving the hold and an unmasked one leaving the
-  // distribution register can start together only in different pipes.
-  assign mac_start = (dist_valid && !dist_ruop.uop.mask_valid && !dist_div) || (hold_valid && !hold_div);
-  assign div_start = (dist_valid && !dist_ruop.uop.mask_valid && dist_div) || (hold_valid && hold_div);
+  // The early hold sends the vs2 read of a two-cycle-late micro-op, and the
+  // distribution register every other narrow read.
+  always_comb begin
+    uop_t source;
+    source = early_valid ? early_hold.uop : dist_ruop.uop;
+    spread_req = '0;
+    spread_req.valid = early_valid || (dist_valid && spread_uop(dist_ruop.uop));
+    spread_req.pipe = 2'(PIPE_MAC);
+    spread_req.a_valid = !early_valid && spreads_a(source);
+    spread_req.a_early = !early_valid && dist_delay == 2'(LATE_DELAY);
+    spread_req.preg_a = early_valid ? early_hold.psrc1 : dist_ruop.psrc1;
+    spread_req.b_valid = spreads_b(source) && (early_valid || dist_delay != 2'(LATE_DELAY));
+    spread_req.preg_b = early_valid ? early_hold.psrc2 : dist_ruop.psrc2;
+    spread_req.factor_log = spread_log(source.op);
+    spread_req.part = 3'(source.index);
+    spread_req.sew = source.dst_eew;
+  end
+
+  // A micro-op leaving the hold and an unmasked one leaving the distribution
+  // register can start together only in different pipes.
+  assign mac_start = (dist_valid && dist_delay == 2'd0 && !dist_div) || (hold_valid && !hold_div);
+  assign div_start = (dist_valid && dist_delay == 2'd0 && dist_div) || (hold_valid && hold_div);
   assign mac_ruop = (hold_valid && !hold_div) ? hold : dist_ruop;
   assign div_start_ruop = (hold_valid && hold_div) ? hold : dist_ruop;
 
@@ -282,6 +332,7 @@ module kok_issue_mul
   always_comb begin
     pregs = queue_pregs;
     if (dist_valid) pregs |= ruop_pregs(dist_ruop);
+    if (early_valid) pregs |= ruop_pregs(early_hold);
     if (hold_valid) pregs |= ruop_pregs(hold);
     if (div_active) pregs |= ruop_pregs(div_ruop);
     for (int unsigned s = 0; s < MAC_STAGES; s++) pregs |= flight[s].pregs;

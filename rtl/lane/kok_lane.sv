@@ -21,9 +21,12 @@ module kok_lane
     output logic [     SAT_PIPES-1:0] saturated,       // per pipe, see kok_lane_pipe
 
     // spread stage
-    output logic [SLICE_BITS-1:0] spread_slice,  // narrow source read
-    input logic [INT_PIPES-1:0] spread_valid,  // operand b in X, per pipe
-    input logic [LANE_BEAT_BITS-1:0] spread_b[INT_PIPES]
+    output logic [SLICE_BITS-1:0] spread_a_slice,  // narrow vs1 read
+    output logic [SLICE_BITS-1:0] spread_b_slice,  // narrow vs2 read
+    input logic [SPREAD_PIPES-1:0] spread_a_valid,  // operand a in X or M1, per pipe
+    input logic [LANE_BEAT_BITS-1:0] spread_a[SPREAD_PIPES],
+    input logic [SPREAD_PIPES-1:0] spread_b_valid,  // operand b in X or M1, per pipe
+    input logic [LANE_BEAT_BITS-1:0] spread_b[SPREAD_PIPES]
 );
 
   // Read requesters in port order. The issue unit never lets more than two
@@ -33,8 +36,10 @@ module kok_lane
     READ_MASK_LOW,
     READ_MASK_HIGH,
     READ_NET,
-    READ_SPREAD_LOW,
-    READ_SPREAD_HIGH,
+    READ_SPREAD_A_LOW,
+    READ_SPREAD_A_HIGH,
+    READ_SPREAD_B_LOW,
+    READ_SPREAD_B_HIGH,
     READ_ALU_SRC1,
     READ_ALU_SRC2,
     READ_FXP_SRC1,
@@ -239,12 +244,18 @@ module kok_lane
     rd_preg[READ_NET] = cmd.net_cmd.preg;
     rd_beat[READ_NET] = cmd.net_cmd.beat;
 
-    rd_valid[READ_SPREAD_LOW] = cmd.spread_cmd.valid && cmd.spread_cmd.b_valid;
-    rd_preg[READ_SPREAD_LOW] = cmd.spread_cmd.preg_b;
-    rd_beat[READ_SPREAD_LOW] = 1'b0;
-    rd_valid[READ_SPREAD_HIGH] = cmd.spread_cmd.valid && cmd.spread_cmd.b_valid;
-    rd_preg[READ_SPREAD_HIGH] = cmd.spread_cmd.preg_b;
-    rd_beat[READ_SPREAD_HIGH] = 1'b1;
+    rd_valid[READ_SPREAD_A_LOW] = cmd.spread_cmd.valid && cmd.spread_cmd.a_valid;
+    rd_preg[READ_SPREAD_A_LOW] = cmd.spread_cmd.preg_a;
+    rd_beat[READ_SPREAD_A_LOW] = 1'b0;
+    rd_valid[READ_SPREAD_A_HIGH] = cmd.spread_cmd.valid && cmd.spread_cmd.a_valid;
+    rd_preg[READ_SPREAD_A_HIGH] = cmd.spread_cmd.preg_a;
+    rd_beat[READ_SPREAD_A_HIGH] = 1'b1;
+    rd_valid[READ_SPREAD_B_LOW] = cmd.spread_cmd.valid && cmd.spread_cmd.b_valid;
+    rd_preg[READ_SPREAD_B_LOW] = cmd.spread_cmd.preg_b;
+    rd_beat[READ_SPREAD_B_LOW] = 1'b0;
+    rd_valid[READ_SPREAD_B_HIGH] = cmd.spread_cmd.valid && cmd.spread_cmd.b_valid;
+    rd_preg[READ_SPREAD_B_HIGH] = cmd.spread_cmd.preg_b;
+    rd_beat[READ_SPREAD_B_HIGH] = 1'b1;
 
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       for (int unsigned s = 0; s < 2; s++) begin
@@ -313,15 +324,15 @@ module kok_lane
   end
 
   // READ DATA
-  // A spread operand replaces vs2, which the pipe does not read.
+  // A spread operand replaces vs1 or vs2, which the pipe does not read.
   always_comb begin
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
-      src_data[p][0] = rd_data[READ_ALU_SRC1+2*p];
-      src_data[p][1] = spread_valid[p] ? spread_b[p] : rd_data[READ_ALU_SRC1+2*p+1];
+      src_data[p][0] = spread_a_valid[p] ? spread_a[p] : rd_data[READ_ALU_SRC1+2*p];
+      src_data[p][1] = spread_b_valid[p] ? spread_b[p] : rd_data[READ_ALU_SRC1+2*p+1];
       old_data[p] = rd_data[READ_ALU_OLD+p];
     end
-    mac_src_data[0] = rd_data[READ_MAC_SRC1];
-    mac_src_data[1] = rd_data[READ_MAC_SRC2];
+    mac_src_data[0] = spread_a_valid[PIPE_MAC] ? spread_a[PIPE_MAC] : rd_data[READ_MAC_SRC1];
+    mac_src_data[1] = spread_b_valid[PIPE_MAC] ? spread_b[PIPE_MAC] : rd_data[READ_MAC_SRC2];
     mac_addend_data = rd_data[READ_MAC_ADDEND];
     div_src_data[0] = rd_data[READ_DIV_SRC1];
     div_src_data[1] = rd_data[READ_DIV_SRC2];
@@ -331,7 +342,8 @@ module kok_lane
 
   assign mask_slice = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
   assign net_slice = rd_data[READ_NET];
-  assign spread_slice = {rd_data[READ_SPREAD_HIGH], rd_data[READ_SPREAD_LOW]};
+  assign spread_a_slice = {rd_data[READ_SPREAD_A_HIGH], rd_data[READ_SPREAD_A_LOW]};
+  assign spread_b_slice = {rd_data[READ_SPREAD_B_HIGH], rd_data[READ_SPREAD_B_LOW]};
 
   // The port read reaches the load-store unit straight from the bank output
   // through the bank and port select, which are registered.

@@ -57,7 +57,8 @@ module kok_lane_check
           OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV,
           OP_ADC, OP_SBC, OP_ID, OP_MV_S_X, OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR,
           OP_MORN, OP_MXNOR, OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU,
-          OP_MSGT, OP_MADC, OP_MSBC, OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8});
+          OP_MSGT, OP_MADC, OP_MSBC, OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8,
+          OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W});
 
   a_fxp_op :
   assert property (@(posedge clk) disable iff (rst)
@@ -69,7 +70,8 @@ module kok_lane_check
   a_mac_op :
   assert property (@(posedge clk) disable iff (rst)
       mac_cmd.valid |-> mac_cmd.op inside {OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC,
-          OP_MADD, OP_NMSUB, OP_SMUL});
+          OP_MADD, OP_NMSUB, OP_SMUL, OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC,
+          OP_WMACCSU, OP_WMACCUS});
 
   a_div_op :
   assert property (@(posedge clk) disable iff (rst)

@@ -46,13 +46,14 @@ module kok_lane_mac_pipe
   assign src_rd_beat = cmd.beat;
 
   assign r_body = body_bytes(LANE, cmd);
-  assign r_scalar = replicate_scalar(cmd.sew, cmd.scalar);
+  assign r_scalar = replicate_scalar(cmd.data_sew, cmd.scalar);
 
   // M1 STAGE
   logic m1_valid;
   logic m1_beat;
   op_e m1_op;
   sew_e m1_sew;
+  sew_e m1_data_sew;
   vxrm_e m1_vxrm;
   logic m1_use_scalar;
   logic m1_mask_valid;
@@ -74,6 +75,7 @@ module kok_lane_mac_pipe
     m1_beat <= cmd.beat;
     m1_op <= cmd.op;
     m1_sew <= cmd.sew;
+    m1_data_sew <= cmd.data_sew;
     m1_vxrm <= cmd.vxrm;
     m1_use_scalar <= cmd.use_scalar;
     m1_mask_valid <= cmd.mask_valid;
@@ -107,7 +109,7 @@ module kok_lane_mac_pipe
       .rst      (rst),
       .valid    (m1_valid),
       .op       (m1_op),
-      .sew      (m1_sew),
+      .sew      (m1_data_sew),
       .vxrm     (m1_vxrm),
       .a        (m1_use_scalar ? m1_scalar : src_data[0]),
       .b        (src_data[1]),

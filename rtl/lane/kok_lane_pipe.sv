@@ -98,13 +98,14 @@ module kok_lane_pipe
       $signed({2'b00, cmd.vl}) - r_bit_base
   );
 
-  assign r_scalar = replicate_scalar(cmd.sew, cmd.scalar);
+  assign r_scalar = replicate_scalar(cmd.data_sew, cmd.scalar);
 
   // X STAGE
   logic x_valid;
   logic x_beat;
   op_e x_op;
   sew_e x_sew;
+  sew_e x_data_sew;
   vxrm_e x_vxrm;
   logic x_use_scalar;
   logic x_mask_valid;
@@ -131,6 +132,7 @@ module kok_lane_pipe
     x_beat <= cmd.beat;
     x_op <= cmd.op;
     x_sew <= cmd.sew;
+    x_data_sew <= cmd.data_sew;
     x_vxrm <= cmd.vxrm;
     x_use_scalar <= cmd.use_scalar;
     x_mask_valid <= cmd.mask_valid;
@@ -211,7 +213,7 @@ module kok_lane_pipe
 
     kok_lane_alu u_alu (
         .op       (x_op),
-        .sew      (x_sew),
+        .sew      (x_data_sew),
         .a        (x_a),
         .b        (src_data[1]),
         .select   (x_select),
@@ -245,7 +247,7 @@ module kok_lane_pipe
         .clk      (clk),
         .valid    (x_valid),
         .op       (x_op),
-        .sew      (x_sew),
+        .sew      (x_data_sew),
         .vxrm     (x_vxrm),
         .a        (x_a),
         .b        (src_data[1]),

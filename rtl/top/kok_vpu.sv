@@ -190,9 +190,12 @@ module kok_vpu
   logic [LANES*kok_exec_pkg::LANE_BYTES-1:0] pack_takes;
   logic [kok_exec_pkg::FRAG_W-1:0] fragment_value;
   logic [kok_exec_pkg::FRAG_W-1:0] fragment_take;
-  logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] spread_slices;
-  logic [kok_exec_pkg::INT_PIPES-1:0] spread_valid;
-  logic [kok_exec_pkg::INT_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
+  logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] spread_a_slices;
+  logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] spread_b_slices;
+  logic [kok_exec_pkg::SPREAD_PIPES-1:0] spread_a_valid;
+  logic [kok_exec_pkg::SPREAD_PIPES-1:0] spread_b_valid;
+  logic [kok_exec_pkg::SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_a;
+  logic [kok_exec_pkg::SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -209,9 +212,11 @@ module kok_vpu
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic [LANE_BEAT_BITS-1:0] lane_spread_b[kok_exec_pkg::INT_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_spread_a[kok_exec_pkg::SPREAD_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_spread_b[kok_exec_pkg::SPREAD_PIPES];
 
-    for (genvar p = 0; p < kok_exec_pkg::INT_PIPES; p++) begin : g_pipe
+    for (genvar p = 0; p < kok_exec_pkg::SPREAD_PIPES; p++) begin : g_pipe
+      assign lane_spread_a[p] = spread_a[p][l];
       assign lane_spread_b[p] = spread_b[p][l];
     end
 
@@ -229,8 +234,11 @@ module kok_vpu
         .vrf_rd_data   (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .mask_slice    (mask_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
         .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
-        .spread_slice  (spread_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
-        .spread_valid  (spread_valid),
+        .spread_a_slice(spread_a_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
+        .spread_b_slice(spread_b_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
+        .spread_a_valid(spread_a_valid),
+        .spread_a      (lane_spread_a),
+        .spread_b_valid(spread_b_valid),
         .spread_b      (lane_spread_b),
         .saturated     (lane_saturated[l*kok_exec_pkg::SAT_PIPES+:kok_exec_pkg::SAT_PIPES])
     );
@@ -255,9 +263,12 @@ module kok_vpu
       .clk          (clk),
       .rst          (rst),
       .lanes        (lane_cmd),
-      .slices       (spread_slices),
-      .operand_valid(spread_valid),
-      .operand_b    (spread_b)
+      .slices_a       (spread_a_slices),
+      .slices_b       (spread_b_slices),
+      .operand_a_valid(spread_a_valid),
+      .operand_a      (spread_a),
+      .operand_b_valid(spread_b_valid),
+      .operand_b      (spread_b)
   );
   // END EXECUTION CLUSTER
 

@@ -7,53 +7,81 @@ module kok_xlu_spread_check
     input logic                        rst,
     /* verilator lint_off UNUSEDSIGNAL */
     input spread_cmd_t                 spread_cmd,
+    input pipe_cmd_t                   pipe_cmd       [INT_PIPES],
+    input pipe_cmd_t                   mac_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pipe_cmd_t                   pipe_cmd     [INT_PIPES],
-    input logic        [INT_PIPES-1:0] operand_valid
+    input logic        [SPREAD_PIPES-1:0] operand_a_valid,
+    input logic        [SPREAD_PIPES-1:0] operand_b_valid
 );
 
-  logic [INT_PIPES-1:0] read_for;  // narrow read for the pipe
-  logic [INT_PIPES-1:0] spread_start;  // first read of a spread micro-op
-  logic [INT_PIPES-1:0] spread_in_r;
-  logic [INT_PIPES-1:0] bank_read;
+  pipe_cmd_t cmds[SPREAD_PIPES];
+  logic [SPREAD_PIPES-1:0] read_for;  // narrow read for the pipe's next first read
+  logic [SPREAD_PIPES-1:0] early_for;  // early vs1 read, two cycles ahead
+  logic [SPREAD_PIPES-1:0] spread_start;  // first read of a spread micro-op
+  logic [SPREAD_PIPES-1:0] a_in_r;
+  logic [SPREAD_PIPES-1:0] b_in_r;
+
+  assign cmds[PIPE_ALU] = pipe_cmd[PIPE_ALU];
+  assign cmds[PIPE_FXP] = pipe_cmd[PIPE_FXP];
+  assign cmds[PIPE_MAC] = mac_cmd;
 
   always_comb begin
-    for (int unsigned p = 0; p < INT_PIPES; p++) begin
-      read_for[p] = spread_cmd.valid && spread_cmd.pipe == 1'(p);
-      spread_in_r[p] = pipe_cmd[p].valid && spread_op(pipe_cmd[p].op);
-      spread_start[p] = spread_in_r[p] && !pipe_cmd[p].beat;
-      bank_read[p] = pipe_cmd[p].src2_valid;
+    for (int unsigned p = 0; p < SPREAD_PIPES; p++) begin
+      read_for[p] = spread_cmd.valid && spread_cmd.pipe == 2'(p) && !spread_cmd.a_early;
+      early_for[p] = spread_cmd.valid && spread_cmd.pipe == 2'(p) && spread_cmd.a_early;
+      a_in_r[p] = cmds[p].valid && widening_op(cmds[p].op) && !cmds[p].use_scalar;
+      b_in_r[p] = cmds[p].valid && spread_log(cmds[p].op) != 2'd0
+          && !(cmds[p].op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W});
+      spread_start[p] = (a_in_r[p] || b_in_r[p]) && !cmds[p].beat;
     end
   end
 
-  for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
-    // The narrow read comes exactly one cycle before the pipe's first read.
+  for (genvar p = 0; p < SPREAD_PIPES; p++) begin : g_pipe
+    // Every narrow read comes exactly one cycle before the pipe's first
+    // read, or two cycles for an early vs1 read.
     a_read_leads_pipe :
     assert property (@(posedge clk) disable iff (rst) read_for[p] |=> spread_start[p]);
+
+    a_early_leads_pipe :
+    assert property (@(posedge clk) disable iff (rst) early_for[p] |=> !spread_start[p] ##1
+        spread_start[p]);
 
     a_pipe_follows_read :
     assert property (@(posedge clk) disable iff (rst) spread_start[p] |-> $past(read_for[p]));
 
-    // A spread micro-op never reads vs2 from the banks itself.
-    a_no_bank_read :
-    assert property (@(posedge clk) disable iff (rst) spread_in_r[p] |-> !bank_read[p]);
+    // A spread operand is never also read from the banks by the pipe.
+    a_no_bank_read_a :
+    assert property (@(posedge clk) disable iff (rst) a_in_r[p] |-> !cmds[p].src1_valid);
 
-    // The operand is offered exactly while the micro-op's beats are in X.
-    a_operand_in_x :
-    assert property (@(posedge clk) disable iff (rst) operand_valid[p] == $past(spread_in_r[p]));
+    a_no_bank_read_b :
+    assert property (@(posedge clk) disable iff (rst) b_in_r[p] |-> !cmds[p].src2_valid);
+
+    // Each operand is offered exactly while the micro-op's beats are in X
+    // or M1.
+    a_operand_a_in_x :
+    assert property (@(posedge clk) disable iff (rst) operand_a_valid[p] == $past(a_in_r[p]));
+
+    a_operand_b_in_x :
+    assert property (@(posedge clk) disable iff (rst) operand_b_valid[p] == $past(b_in_r[p]));
   end
 
   a_legal_shape :
   assert property (@(posedge clk) disable iff (rst)
-      spread_cmd.valid |-> spread_cmd.b_valid && spread_cmd.factor_log != 2'd0
-      && 2'(spread_cmd.sew) >= spread_cmd.factor_log);
+      spread_cmd.valid |-> (spread_cmd.a_valid || spread_cmd.b_valid)
+      && spread_cmd.factor_log != 2'd0 && 2'(spread_cmd.sew) >= spread_cmd.factor_log);
+
+  a_early_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      spread_cmd.valid && spread_cmd.a_early |-> spread_cmd.a_valid && !spread_cmd.b_valid);
 
 endmodule
 
 bind kok_xlu_spread kok_xlu_spread_check u_spread_check (
-    .clk          (clk),
-    .rst          (rst),
-    .spread_cmd   (lanes.spread_cmd),
-    .pipe_cmd     (lanes.pipe_cmd),
-    .operand_valid(operand_valid)
+    .clk            (clk),
+    .rst            (rst),
+    .spread_cmd     (lanes.spread_cmd),
+    .pipe_cmd       (lanes.pipe_cmd),
+    .mac_cmd        (lanes.mac_cmd),
+    .operand_a_valid(operand_a_valid),
+    .operand_b_valid(operand_b_valid)
 );

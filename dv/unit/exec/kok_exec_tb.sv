@@ -62,9 +62,12 @@ module kok_exec_tb;
   logic [LANES*LANE_BYTES-1:0] pack_takes;
   logic [FRAG_W-1:0] fragment_value;
   logic [FRAG_W-1:0] fragment_take;
-  logic [LANES*SLICE-1:0] spread_slices;
-  logic [INT_PIPES-1:0] spread_valid;
-  logic [INT_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
+  logic [LANES*SLICE-1:0] spread_a_slices;
+  logic [LANES*SLICE-1:0] spread_b_slices;
+  logic [SPREAD_PIPES-1:0] spread_a_valid;
+  logic [SPREAD_PIPES-1:0] spread_b_valid;
+  logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_a;
+  logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -81,9 +84,11 @@ module kok_exec_tb;
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic [LANE_BEAT_BITS-1:0] lane_spread_b[INT_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_spread_a[SPREAD_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_spread_b[SPREAD_PIPES];
 
-    for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
+    for (genvar p = 0; p < SPREAD_PIPES; p++) begin : g_pipe
+      assign lane_spread_a[p] = spread_a[p][l];
       assign lane_spread_b[p] = spread_b[p][l];
     end
 
@@ -101,8 +106,11 @@ module kok_exec_tb;
         .vrf_rd_data   (lane_rd_data[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .mask_slice    (mask_slices[l*SLICE+:SLICE]),
         .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
-        .spread_slice  (spread_slices[l*SLICE+:SLICE]),
-        .spread_valid  (spread_valid),
+        .spread_a_slice(spread_a_slices[l*SLICE+:SLICE]),
+        .spread_b_slice(spread_b_slices[l*SLICE+:SLICE]),
+        .spread_a_valid(spread_a_valid),
+        .spread_a      (lane_spread_a),
+        .spread_b_valid(spread_b_valid),
         .spread_b      (lane_spread_b),
         .saturated     (lane_saturated[l*SAT_PIPES+:SAT_PIPES])
     );
@@ -127,9 +135,12 @@ module kok_exec_tb;
       .clk          (clk),
       .rst          (rst),
       .lanes        (lane_cmd),
-      .slices       (spread_slices),
-      .operand_valid(spread_valid),
-      .operand_b    (spread_b)
+      .slices_a       (spread_a_slices),
+      .slices_b       (spread_b_slices),
+      .operand_a_valid(spread_a_valid),
+      .operand_a      (spread_a),
+      .operand_b_valid(spread_b_valid),
+      .operand_b      (spread_b)
   );
 
   // MODEL STATE
@@ -175,6 +186,7 @@ module kok_exec_tb;
   int unsigned squash_per_mille;
   int unsigned front_pct;
   logic divides;  // divide micro-ops in the random mix
+  logic spreads;  // widening and extension micro-ops in the random mix
   int unsigned probe_pct;
 
   int unsigned tests_passed = 0;
@@ -507,6 +519,62 @@ module kok_exec_tb;
     return result;
   endfunction
 
+  // Widening and extension results, written from RVV 1.0: element j of
+  // destination register k takes source element part * per_reg + j, where
+  // part is k mod F, from source register k / F.
+  function automatic logic [63:0] narrow_element(logic [VLEN-1:0] value, int unsigned index,
+                                                 int unsigned bits, logic sign);
+    logic [63:0] raw = 64'(value >> (bits * index));
+    logic [63:0] mask = (bits == 64) ? '1 : ((64'd1 << bits) - 1);
+    raw &= mask;
+    if (sign && bits < 64 && raw[bits-1]) raw |= ~mask;
+    return raw;
+  endfunction
+
+  function automatic logic [VLEN-1:0] model_spread(ruop_t r);
+    int unsigned dst_bytes = sew_bytes(r.uop.dst_eew);
+    int unsigned dst_bits = 8 * dst_bytes;
+    int unsigned per_reg = VLENB / dst_bytes;
+    int unsigned factor = 1 << spread_log(r.uop.op);
+    int unsigned src_bits = dst_bits / factor;
+    int unsigned part = r.uop.index % factor;
+    logic [VLEN-1:0] old = r.uop.old_valid ? model_reg[r.pold] : '0;
+    logic [VLEN-1:0] v0 = model_reg[r.pmask];
+    logic [VLEN-1:0] result = old;
+    logic sign = r.uop.op inside {OP_SEXT2, OP_SEXT4, OP_SEXT8, OP_WADD, OP_WSUB, OP_WADD_W,
+        OP_WSUB_W, OP_WMUL, OP_WMACC};
+    logic a_signed = sign || r.uop.op inside {OP_WMACCSU};
+    logic b_signed = sign || r.uop.op inside {OP_WMULSU, OP_WMACCUS};
+    logic accumulate = r.uop.op inside {OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS};
+    logic wide_b = r.uop.op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W};
+    logic subtract = r.uop.op inside {OP_WSUBU, OP_WSUB, OP_WSUBU_W, OP_WSUB_W};
+    for (int unsigned j = 0; j < per_reg; j++) begin
+      int unsigned e = r.uop.elem_base + j;
+      int unsigned source = part * per_reg + j;
+      logic active = e >= r.uop.vstart && e < r.uop.vl && (!r.uop.mask_valid || v0[e]);
+      logic [63:0] a;
+      logic [63:0] b;
+      logic [63:0] value;
+      if (!active) continue;
+      b = wide_b ? narrow_element(model_reg[r.psrc2], j, dst_bits, 1'b0)
+                 : narrow_element(model_reg[r.psrc2], source, src_bits, b_signed);
+      if (widening_op(r.uop.op)) begin
+        a = r.uop.use_scalar ? narrow_element(r.uop.scalar, 0, src_bits, a_signed)
+                             : narrow_element(model_reg[r.psrc1], source, src_bits, a_signed);
+        if (r.uop.unit == UNIT_MUL) begin
+          value = a * b;
+          if (accumulate) value += narrow_element(model_reg[r.pold], j, dst_bits, 1'b0);
+        end else begin
+          value = subtract ? b - a : b + a;
+        end
+      end else begin
+        value = b;
+      end
+      for (int unsigned i = 0; i < dst_bytes; i++) result[8*(dst_bytes*j+i)+:8] = value[8*i+:8];
+    end
+    return result;
+  endfunction
+
   function automatic logic [XLEN-1:0] model_scalar(ruop_t r);
     logic [63:0] low = model_reg[r.psrc2][63:0];
     unique case (r.uop.sew)
@@ -611,6 +679,63 @@ module kok_exec_tb;
       u.prev_map = arch_map[vd+k];
       arch_map[vd+k] = u.ruop.pdst;
       model_reg[u.ruop.pdst] = model_arith(u.ruop, u.vxsat);
+      push_uop(u);
+    end
+    instr_count++;
+  endfunction
+
+  // A widening add or subtract, or an extension, split like the sequencer
+  // does: one micro-op per destination register k, reading part k mod F of
+  // each narrow source register k / F and register k of a wide vs2. The
+  // group sizes follow the destination group, dst_log registers.
+  function automatic void gen_spread(op_e op, sew_e dst_eew, int dst_log, int vl, int vstart,
+                                     logic vm, logic use_scalar, logic [XLEN-1:0] scalar, int vd,
+                                     int vs1, int vs2);
+    int unsigned count = (dst_log > 0) ? (1 << dst_log) : 1;
+    int unsigned per_reg = VLENB / sew_bytes(dst_eew);
+    int unsigned factor_log = spread_log(op);
+    logic wide_b = op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W};
+    logic multiply = op inside {OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC, OP_WMACCSU,
+        OP_WMACCUS};
+    logic accumulate = op inside {OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS};
+    logic [PREG_W-1:0] map_before[ARCH_REGS] = arch_map;
+    for (int unsigned k = 0; k < count; k++) begin
+      tb_uop_t u = new_uop(op, multiply ? UNIT_MUL : UNIT_ALU, KIND_ARITH);
+      int unsigned base = k * per_reg;
+      int unsigned narrow_reg = k >> factor_log;
+      u.ruop.uop.first = (k == 0);
+      u.ruop.uop.last = (k == count - 1);
+      u.ruop.uop.index = UOP_IDX_W'(k);
+      u.ruop.uop.dst_valid = 1'b1;
+      u.ruop.uop.dst = AREG_W'(vd + k);
+      u.ruop.uop.src1_valid = widening_op(op) && !use_scalar;
+      u.ruop.uop.src1 = AREG_W'(vs1 + narrow_reg);
+      u.ruop.uop.src2_valid = 1'b1;
+      u.ruop.uop.src2 = AREG_W'(vs2 + (wide_b ? k : narrow_reg));
+      u.ruop.uop.mask_valid = !vm;
+      u.ruop.uop.sew = widening_op(op) ? sew_e'(dst_eew - 1) : dst_eew;
+      u.ruop.uop.dst_eew = dst_eew;
+      u.ruop.uop.src_eew = sew_e'(dst_eew - factor_log);
+      u.ruop.uop.vl = VL_W'(vl);
+      u.ruop.uop.vstart = VL_W'(vstart);
+      u.ruop.uop.elem_base = VL_W'(base);
+      u.ruop.uop.use_scalar = use_scalar;
+      u.ruop.uop.scalar = scalar;
+      u.ruop.uop.vxrm = vxrm_e'($urandom % 4);
+      u.ruop.uop.old_valid = !vm || vstart > int'(base) || vl < int'(base + per_reg) || dst_log < 0
+          || accumulate;
+      u.ruop.psrc1 = map_before[vs1+narrow_reg];
+      u.ruop.psrc2 = map_before[vs2+(wide_b ? k : narrow_reg)];
+      u.ruop.pold = map_before[vd+k];
+      u.ruop.pmask = map_before[0];
+      u.ruop.pdst = allocate();
+      u.ruop.prelease = u.ruop.pold;
+      u.ruop.release_valid = 1'b1;
+      u.maps = 1'b1;
+      u.arch_dst = vd + k;
+      u.prev_map = arch_map[vd+k];
+      arch_map[vd+k] = u.ruop.pdst;
+      model_reg[u.ruop.pdst] = model_spread(u.ruop);
       push_uop(u);
     end
     instr_count++;
@@ -791,6 +916,69 @@ module kok_exec_tb;
 
   localparam op_e DIV_OPS[4] = '{OP_DIVU, OP_DIV, OP_REMU, OP_REM};
 
+  localparam op_e SPREAD_OPS[21] = '{
+      OP_WMUL,
+      OP_WMULU,
+      OP_WMULSU,
+      OP_WMACCU,
+      OP_WMACC,
+      OP_WMACCSU,
+      OP_WMACCUS,
+      OP_WADDU,
+      OP_WADD,
+      OP_WSUBU,
+      OP_WSUB,
+      OP_WADDU_W,
+      OP_WADD_W,
+      OP_WSUBU_W,
+      OP_WSUB_W,
+      OP_ZEXT2,
+      OP_ZEXT4,
+      OP_ZEXT8,
+      OP_SEXT2,
+      OP_SEXT4,
+      OP_SEXT8
+  };
+
+  // A widening or extension instruction at a legal destination EEW and
+  // group size, masked or not, with any registers.
+  function automatic void gen_random_spread();
+    op_e op = SPREAD_OPS[$urandom%21];
+    int unsigned factor_log = spread_log(op);
+    sew_e dst_eew = sew_e'(factor_log + $urandom % (4 - factor_log));
+    int dst_log = int'($urandom % 7) - 3;
+    int unsigned count;
+    int unsigned vlmax;
+    int unsigned vl_pick;
+    int vl;
+    int vstart = 0;
+    logic vm = $urandom % 2 == 0;
+    logic use_scalar = (widening_op(op) && $urandom % 3 == 0) || op == OP_WMACCUS;
+    logic [XLEN-1:0] scalar = {$urandom, $urandom};
+    int vd;
+    int vs1;
+    int vs2;
+    // Zve64x: the narrow source group must be at least SEW / 64 registers.
+    while (int'(dst_eew) - int'(factor_log) + 3 - (dst_log - int'(factor_log)) > 6) dst_log++;
+    if (dst_log > 3) dst_log = 3;
+    count = (dst_log > 0) ? (1 << dst_log) : 1;
+    vlmax = (dst_log >= 0) ? ((VLENB << dst_log) >> dst_eew) : ((VLENB >> -dst_log) >> dst_eew);
+    vl_pick = $urandom % 4;
+    unique case (vl_pick)
+      0: vl = int'(vlmax);
+      1: vl = int'($urandom % (vlmax + 1));
+      2: vl = int'(vlmax) - int'($urandom % 3);
+      default: vl = int'($urandom % 9);
+    endcase
+    if (vl < 0) vl = 0;
+    if ($urandom % 8 == 0) vstart = int'($urandom % (vlmax + 1));
+    do vd = int'(rand_range(0, 31 / count)) * count; while (!vm && vd == 0);
+    vs1 = int'(rand_range(0, 31 - count));
+    vs2 = int'(rand_range(0, 31 - count));
+    gen_spread(op, dst_eew, dst_log, vl, vstart, vm, use_scalar, scalar, vd, vs1, vs2);
+    last_vd = vd;
+  endfunction
+
   localparam op_e COMPARE_OPS[10] = '{
       OP_MSEQ,
       OP_MSNE,
@@ -837,6 +1025,11 @@ module kok_exec_tb;
     end
     if (pick < 27) begin
       gen_scalar_move(sew, ($urandom % 2 == 0) ? last_vd : int'($urandom % 32));
+      return 1'b1;
+    end
+
+    if (spreads && $urandom % 100 < 10) begin
+      gen_random_spread();
       return 1'b1;
     end
 
@@ -1527,6 +1720,58 @@ module kok_exec_tb;
       all_busy_cycles++;
   end
 
+  // MASKED WIDENING IN ONE BANK PARITY
+  // A masked vwadd.vv whose v0, vs1 and vs2 all sit in physical registers of
+  // one parity needs three reads of each of two banks if it reads them
+  // together. It must start two cycles late instead and never deadlock. The
+  // widening multiplies meet the same case in the multiply pipe.
+  int unsigned early_reads;
+
+  always @(negedge clk) begin
+    if (!rst && lane_cmd.spread_cmd.valid && lane_cmd.spread_cmd.a_early) early_reads++;
+  end
+
+  localparam op_e PARITY_OPS[4] = '{OP_WADD, OP_WMACC, OP_WSUBU, OP_WMULSU};
+
+  task automatic run_same_parity(int unsigned instructions);
+    int unsigned waited = 0;
+    int same[$];
+    int vs1;
+    int vs2;
+    int vd;
+    front_pct = 100;
+    mem_ready_pct = 100;
+    squash_per_mille = 0;
+    early_reads = 0;
+    for (int unsigned n = 0; n < instructions; n++) begin
+      while (free_list.size() < 8 || uops_in_flight() + 8 > ROB_ENTRIES) begin
+        step();
+        if (++waited > STALL_LIMIT) begin
+          error("same-parity phase stalled");
+          return;
+        end
+      end
+      same.delete();
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        if (arch_map[a][0] == arch_map[0][0]) same.push_back(a);
+      end
+      if (same.size() < 2) begin
+        error("no two registers share the parity of v0");
+        return;
+      end
+      vs1 = same[$urandom%same.size()];
+      vs2 = same[$urandom%same.size()];
+      do vd = int'(rand_range(1, 31)); while (vd == vs1 || vd == vs2);
+      gen_spread(PARITY_OPS[n%4], sew_e'(1 + n % 3), 0,
+                 int'(VLENB >> (1 + n % 3)), 0, 1'b0, 1'b0, '0, vd, vs1, vs2);
+      step();
+    end
+    drain_and_sweep("masked widening in one bank parity");
+    $display("masked widening in one bank parity: %0d early vs1 reads for %0d micro-ops",
+             early_reads, instructions);
+    if (early_reads != instructions) error("not every micro-op started two cycles late");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic run_random(string phase, int unsigned instructions, logic stop_midway);
     int unsigned generated = 0;
@@ -1562,6 +1807,7 @@ module kok_exec_tb;
     last_vd = 0;
     front_hold = 1'b0;
     divides = 1'b1;
+    spreads = 1'b1;
     probe_pct = 20;
     wr_hold = 1'b0;
     rd_hold = 1'b0;
@@ -1577,6 +1823,9 @@ module kok_exec_tb;
 
     run_all_busy(40);
     close_test("every pipe busy");
+
+    run_same_parity(60);
+    close_test("masked widening in one bank parity");
 
     // random traffic with full rates, then with backpressure and squashes
     front_pct = 100;
