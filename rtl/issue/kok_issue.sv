@@ -508,6 +508,7 @@ module kok_issue
     end
   end
 
+  // First reads claimed, by start delay
   assign delay_blocked[0] = sel_late_q || sel_later_qq;
   assign delay_blocked[1] = sel_later_q;
   assign delay_blocked[2] = 1'b0;

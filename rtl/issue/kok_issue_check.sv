@@ -24,6 +24,8 @@ module kok_issue_check
     input pipe_cmd_t                 pipe_cmd  [INT_PIPES],
     input logic                      mask_valid,
     input logic      [   PREG_W-1:0] mask_preg,
+    input logic      [          2:0] mask_sources,    // arithmetic, early hold, multiply
+    input logic      [          2:0] spread_sources,
     input logic                      net_valid,
     input logic      [   PREG_W-1:0] net_preg,
 
@@ -172,6 +174,13 @@ module kok_issue_check
   a_no_done_on_squash :
   assert property (@(posedge clk) disable iff (rst) squash |-> !arith_done_valid);
 
+  // The v0 and spread read commands each have one requester per cycle.
+  a_one_mask_source :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(mask_sources));
+
+  a_one_spread_source :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(spread_sources));
+
 endmodule
 
 bind kok_issue kok_issue_check #(
@@ -192,6 +201,14 @@ bind kok_issue kok_issue_check #(
     .pipe_cmd        (pipe_cmd),
     .mask_valid      (mask_cmd.valid),
     .mask_preg       (mask_cmd.preg),
+    .mask_sources    ({
+      mul_mask_valid,
+      early_valid,
+      dist_valid && dist_delay == 2'(MASK_DELAY) && dist_ruop.uop.mask_valid
+    }),
+    .spread_sources  ({
+      mul_spread_req.valid, early_valid, dist_valid && spread_uop(dist_ruop.uop)
+    }),
     .net_valid       (net_cmd.valid),
     .net_preg        (net_cmd.preg),
     .preg_ready      (preg_ready),
