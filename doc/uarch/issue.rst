@@ -145,7 +145,8 @@ shared by both queues. A pick claims them two cycles on (three for the v0
 and vs2 reads of a two-cycle-late pick). The multiply head picks first and
 reports its claims to the arithmetic queue in the same cycle, and the
 claims three cycles on are registered so that the next cycle's picks of
-both queues see them.
+both queues see them. The issue checker asserts that each command has at
+most one requester per cycle.
 
 Bank schedule
 -------------

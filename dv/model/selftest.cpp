@@ -373,6 +373,7 @@ void test_illegal(unsigned vlen) {
   // legal RVV, not implemented by the unit
   const uint32_t unimplemented[] = {
       vle(32, 6, true) | (1u << 29),           // vlseg2e32.v
+      opv(0x2c, true, 4, 2, OPIVV, 6),         // vnsrl.wv
   };
   for (uint32_t insn : unimplemented) {
     d = dispatch(insn, vtype(32, 0), 4);

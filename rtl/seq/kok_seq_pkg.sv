@@ -95,7 +95,9 @@ package kok_seq_pkg;
   localparam logic ENABLE_UNIT_STRIDE = 1'b1;  // vle, vse with one field
   localparam logic ENABLE_CARRY = 1'b1;  // vadc, vsbc, vmadc, vmsbc
   localparam logic ENABLE_COMPARE = 1'b1;  // vms*
-  localparam logic ENABLE_WIDEN_NARROW = 1'b0;  // every widening and narrowing form
+  localparam logic ENABLE_WIDEN = 1'b0;  // vwadd, vwsub in every form
+  localparam logic ENABLE_WIDEN_MULTIPLY = 1'b0;  // vwmul*, vwmacc*
+  localparam logic ENABLE_NARROW = 1'b0;  // vnsrl, vnsra, vnclipu, vnclip
   localparam logic ENABLE_EXTEND = 1'b1;  // vzext, vsext
   localparam logic ENABLE_FIXED_POINT = 1'b1;  // saturating, averaging, scaling shifts
   localparam logic ENABLE_MULTIPLY = 1'b1;  // vmul*, multiply-add, vsmul
@@ -141,10 +143,11 @@ package kok_seq_pkg;
       OP_ADC, OP_SBC, OP_MADC, OP_MSBC: return ENABLE_CARRY;
       OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU, OP_MSGT:
       return ENABLE_COMPARE;
-      OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W,
-      OP_NSRL, OP_NSRA, OP_NCLIPU, OP_NCLIP,
+      OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W:
+      return ENABLE_WIDEN;
       OP_WMUL, OP_WMULU, OP_WMULSU, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS:
-      return ENABLE_WIDEN_NARROW;
+      return ENABLE_WIDEN_MULTIPLY;
+      OP_NSRL, OP_NSRA, OP_NCLIPU, OP_NCLIP: return ENABLE_NARROW;
       OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8: return ENABLE_EXTEND;
       OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB,
       OP_SSRL, OP_SSRA:

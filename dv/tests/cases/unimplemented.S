@@ -27,10 +27,10 @@ TEST_BEGIN
   vse32.v v10, (s2)
   addi s2, s2, 256
   vlseg2e32.v v6, (a0)
-  vwmaccu.vv v8, v2, v4
+  vnsrl.wv v8, v4, v2
   vdivu.vv v6, v2, v4
   vsaddu.vv v6, v2, v4
-  vwadd.vv v8, v2, v4
+  vnclipu.wv v8, v4, v2
 
   // rewrite the destinations and carry on
   vsetvli t1, s11, e32, m8, tu, mu

@@ -174,9 +174,21 @@ package seq_ref_pkg;
         'h2b: e = '{"vnmsub", K_SSS, 0, 0};
         'h2d: e = '{"vmacc", K_SSS, 0, 0};
         'h2f: e = '{"vnmsac", K_SSS, 0, 0};
-        'h30, 'h31, 'h32, 'h33, 'h38, 'h3a, 'h3b, 'h3c, 'h3d, 'h3f: e = '{"vwop", K_DSS, 0, 0};
+        'h30: e = '{"vwaddu", K_DSS, 0, 0};
+        'h31: e = '{"vwadd", K_DSS, 0, 0};
+        'h32: e = '{"vwsubu", K_DSS, 0, 0};
+        'h33: e = '{"vwsub", K_DSS, 0, 0};
+        'h34: e = '{"vwaddu.w", K_DDS, 0, 0};
+        'h35: e = '{"vwadd.w", K_DDS, 0, 0};
+        'h36: e = '{"vwsubu.w", K_DDS, 0, 0};
+        'h37: e = '{"vwsub.w", K_DDS, 0, 0};
+        'h38: e = '{"vwmulu", K_DSS, 0, 0};
+        'h3a: e = '{"vwmulsu", K_DSS, 0, 0};
+        'h3b: e = '{"vwmul", K_DSS, 0, 0};
+        'h3c: e = '{"vwmaccu", K_DSS, 0, 0};
+        'h3d: e = '{"vwmacc", K_DSS, 0, 0};
         'h3e: if (form == 1) e = '{"vwmaccus", K_DSS, 0, 0};
-        'h34, 'h35, 'h36, 'h37: e = '{"vwop.w", K_DDS, 0, 0};
+        'h3f: e = '{"vwmaccsu", K_DSS, 0, 0};
         default: ;
       endcase
     end
@@ -532,7 +544,8 @@ package seq_ref_pkg;
       return UNIT_INT;
       OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL, OP_SSRA:
       return UNIT_FXP;
-      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL:
+      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL,
+      OP_WMULU, OP_WMULSU, OP_WMUL, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS:
       return UNIT_MUL;
       OP_DIVU, OP_DIV, OP_REMU, OP_REM: return UNIT_DIV;
       OP_MV_X_S, OP_MVNR: return UNIT_XLU;
@@ -551,7 +564,8 @@ package seq_ref_pkg;
   endfunction
 
   function automatic bit multiply_add(op_e op);
-    return op inside {OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB};
+    return op inside {OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_WMACCU, OP_WMACC, OP_WMACCSU,
+        OP_WMACCUS};
   endfunction
 
   function automatic bit sets_vxsat(op_e op);
@@ -568,6 +582,11 @@ package seq_ref_pkg;
     endcase
   endfunction
 
+  function automatic bit widening(op_e op);
+    return op inside {OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W,
+        OP_WSUB_W, OP_WMULU, OP_WMULSU, OP_WMUL, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS};
+  endfunction
+
   function automatic bit unsigned_immediate(op_e op);
     return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA, OP_RGATHER, OP_SLIDEUP, OP_SLIDEDOWN};
   endfunction
@@ -575,6 +594,7 @@ package seq_ref_pkg;
   function automatic int arith_uop_count(op_e op, logic [7:0] vtype);
     if (op inside {OP_MV_X_S, OP_MV_S_X} || mask_logic(op)) return 1;
     if (mask_unit(op) && op != OP_IOTA) return 1;
+    if (widening(op)) return regs_of(2 * lmul8_of(vtype));
     return regs_of(lmul8_of(vtype));
   endfunction
 
@@ -692,6 +712,15 @@ package seq_ref_pkg;
       u.src_eew = sew_e'(in.vtype[4:3] - extend_log(op));
     end
 
+    // widening reads part k mod 2 of narrow register k / 2, and a wide vs2 whole
+    if (widening(op)) begin
+      bit wide_vs2 = op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W};
+      u.dst_eew = sew_e'(in.vtype[4:3] + 1);
+      u.src_eew = wide_vs2 ? u.dst_eew : u.sew;
+      if (u.src1_valid) u.src1 = AREG_W'(s1 + (k >> 1));
+      u.src2 = AREG_W'(wide_vs2 ? s2 + k : s2 + (k >> 1));
+    end
+
     // scalar operand
     if (funct3 inside {4, 6}) begin
       u.use_scalar = 1;
@@ -704,8 +733,8 @@ package seq_ref_pkg;
 
     // old destination
     u.old_valid = (!vm && !(op inside {OP_MERGE, OP_ADC, OP_SBC})) || multiply_add(op) ||
-        mask_dst || op == OP_MV_S_X || lmul8_of(in.vtype) < 8 || in.vstart > k * per_reg ||
-        in.vl < (k + 1) * per_reg;
+        mask_dst || op == OP_MV_S_X || (widening(op) ? 2 : 1) * lmul8_of(in.vtype) < 8 ||
+        in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
   endfunction
 
   function automatic string uop_text(uop_t u);
@@ -921,7 +950,7 @@ package seq_ref_pkg;
     end
 
     count   = (op == OP_MVNR) ? s1 + 1 : arith_uop_count(op, in.vtype);
-    per_reg = VLEN / sew_bits(in.vtype);
+    per_reg = VLEN / sew_bits(in.vtype) / (widening(op) ? 2 : 1);
     for (int k = 0; k < count; k++) begin
       u = '0;
       u.first = k == 0;

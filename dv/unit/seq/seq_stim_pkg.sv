@@ -106,7 +106,22 @@ package seq_stim_pkg;
         'h20,
         'h21,
         'h22,
-        'h23
+        'h23,
+        'h30,
+        'h31,
+        'h32,
+        'h33,
+        'h34,
+        'h35,
+        'h36,
+        'h37,
+        'h38,
+        'h3a,
+        'h3b,
+        'h3c,
+        'h3d,
+        'h3e,
+        'h3f
     };
     int group = regs_of(lmul8_of(vtype) == 0 ? 8 : lmul8_of(vtype));
     int forms[3] = '{0, 3, 4};
@@ -142,8 +157,13 @@ package seq_stim_pkg;
       return {6'h14, 1'($urandom_range(1)), 5'd0, 5'h11, 3'b010, pick_reg(group), 7'b1010111};
     end
 
-    // OPM multiply, divide and averaging
+    // OPM multiply, divide, averaging and widening, and the extensions
     vm = 1'($urandom_range(1));
+    if (chance(4)) begin
+      return {
+        6'h12, vm, pick_reg(group), 5'($urandom_range(2, 7)), 3'b010, pick_reg(group), 7'b1010111
+      };
+    end
     if (chance(30)) begin
       f6 = opm_list[$urandom_range(opm_list.size()-1)];
       return {
