@@ -670,6 +670,12 @@ The unit executes the following instructions today. Every other legal Zve64x ins
    * - Element index
      - ``vid.v``
      -
+   * - Widening add and subtract
+     - ``vwaddu``, ``vwadd``, ``vwsubu``, ``vwsub``
+     - .vv, .vx, .wv, .wx, masked or unmasked
+   * - Widening multiply and multiply-add
+     - ``vwmulu``, ``vwmul``, ``vwmulsu``, ``vwmaccu``, ``vwmacc``, ``vwmaccsu``, ``vwmaccus``
+     - .vv, .vx where RVV defines them, masked or unmasked
    * - Integer extension
      - ``vzext.vf2``, ``vzext.vf4``, ``vzext.vf8``, ``vsext.vf2``, ``vsext.vf4``, ``vsext.vf8``
      - masked or unmasked, at every SEW and LMUL where the source EEW is at least 8

@@ -246,6 +246,9 @@ switched on by one line once its execution is built. These are on today:
   shifts (the narrowing clips belong to ``ENABLE_NARROW``),
 * ``ENABLE_MULTIPLY`` and ``ENABLE_DIVIDE``: the single-width multiplies,
   multiply-adds, vsmul, divides and remainders,
+* ``ENABLE_WIDEN`` and ``ENABLE_WIDEN_MULTIPLY``: vwaddu, vwadd, vwsubu and
+  vwsub in their .vv, .vx, .wv and .wx forms, and the widening multiplies and
+  multiply-adds,
 * ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field,
 * ``ENABLE_STRIDED`` and ``ENABLE_INDEXED``: strided and indexed (ordered and
   unordered) loads and stores with one field,
@@ -257,11 +260,8 @@ switched on by one line once its execution is built. These are on today:
   vmsif.m, vmsof.m, viota.m and the whole-register moves,
 * ``ENABLE_EXTEND``: vzext and vsext with every factor.
 
-The others are off. ``ENABLE_WIDEN`` (vwaddu, vwadd, vwsubu and vwsub in
-their .vv, .vx, .wv and .wx forms) and ``ENABLE_WIDEN_MULTIPLY`` (the
-widening multiplies and multiply-adds) are built and wait for a run of the
-top-level programs on the large build. ``ENABLE_NARROW`` (vnsrl, vnsra,
-vnclipu, vnclip) and ``ENABLE_SEGMENT`` are not built.
+The others are off: ``ENABLE_NARROW`` (vnsrl, vnsra, vnclipu, vnclip) and
+``ENABLE_SEGMENT``.
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set

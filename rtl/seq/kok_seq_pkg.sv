@@ -95,8 +95,8 @@ package kok_seq_pkg;
   localparam logic ENABLE_UNIT_STRIDE = 1'b1;  // vle, vse with one field
   localparam logic ENABLE_CARRY = 1'b1;  // vadc, vsbc, vmadc, vmsbc
   localparam logic ENABLE_COMPARE = 1'b1;  // vms*
-  localparam logic ENABLE_WIDEN = 1'b0;  // vwadd, vwsub in every form
-  localparam logic ENABLE_WIDEN_MULTIPLY = 1'b0;  // vwmul*, vwmacc*
+  localparam logic ENABLE_WIDEN = 1'b1;  // vwadd, vwsub in every form
+  localparam logic ENABLE_WIDEN_MULTIPLY = 1'b1;  // vwmul*, vwmacc*
   localparam logic ENABLE_NARROW = 1'b0;  // vnsrl, vnsra, vnclipu, vnclip
   localparam logic ENABLE_EXTEND = 1'b1;  // vzext, vsext
   localparam logic ENABLE_FIXED_POINT = 1'b1;  // saturating, averaging, scaling shifts

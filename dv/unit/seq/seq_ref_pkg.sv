@@ -517,6 +517,21 @@ package seq_ref_pkg;
       "vsext.vf2": return OP_SEXT2;
       "vsext.vf4": return OP_SEXT4;
       "vsext.vf8": return OP_SEXT8;
+      "vwaddu": return OP_WADDU;
+      "vwadd": return OP_WADD;
+      "vwsubu": return OP_WSUBU;
+      "vwsub": return OP_WSUB;
+      "vwaddu.w": return OP_WADDU_W;
+      "vwadd.w": return OP_WADD_W;
+      "vwsubu.w": return OP_WSUBU_W;
+      "vwsub.w": return OP_WSUB_W;
+      "vwmulu": return OP_WMULU;
+      "vwmulsu": return OP_WMULSU;
+      "vwmul": return OP_WMUL;
+      "vwmaccu": return OP_WMACCU;
+      "vwmacc": return OP_WMACC;
+      "vwmaccsu": return OP_WMACCSU;
+      "vwmaccus": return OP_WMACCUS;
       default: return OP_ILLEGAL;
     endcase
   endfunction
