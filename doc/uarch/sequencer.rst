@@ -243,10 +243,12 @@ switched on by one line once its execution is built. These are on today:
 * ``ENABLE_CARRY``, ``ENABLE_COMPARE``, ``ENABLE_MASK_LOGIC`` and
   ``ENABLE_INDEX_ID``: the carry ops, compares, mask logical ops and vid,
 * ``ENABLE_FIXED_POINT``: the saturating and averaging adds and the scaling
-  shifts (the narrowing clips belong to ``ENABLE_WIDEN_NARROW``),
+  shifts (the narrowing clips belong to ``ENABLE_NARROW``),
 * ``ENABLE_MULTIPLY`` and ``ENABLE_DIVIDE``: the single-width multiplies,
-  multiply-adds, vsmul, divides and remainders (the widening multiplies belong
-  to ``ENABLE_WIDEN_NARROW``),
+  multiply-adds, vsmul, divides and remainders,
+* ``ENABLE_WIDEN`` and ``ENABLE_WIDEN_MULTIPLY``: vwaddu, vwadd, vwsubu and
+  vwsub in their .vv, .vx, .wv and .wx forms, and the widening multiplies and
+  multiply-adds,
 * ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field,
 * ``ENABLE_STRIDED`` and ``ENABLE_INDEXED``: strided and indexed (ordered and
   unordered) loads and stores with one field,
@@ -257,9 +259,10 @@ switched on by one line once its execution is built. These are on today:
 * ``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
   ``ENABLE_MASK_PREFIX`` and ``ENABLE_WHOLE_MOVE``: vrgather, vrgatherei16,
   the slides, vcompress, every reduction, vcpop.m, vfirst.m, vmsbf.m,
-  vmsif.m, vmsof.m, viota.m and the whole-register moves.
+  vmsif.m, vmsof.m, viota.m and the whole-register moves,
+* ``ENABLE_EXTEND``: vzext and vsext with every factor.
 
-The others are off: ``ENABLE_WIDEN_NARROW`` and ``ENABLE_EXTEND``.
+The others are off: ``ENABLE_NARROW`` (vnsrl, vnsra, vnclipu, vnclip).
 
 The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
 instruction regardless of these constants. It is clear in the design and set

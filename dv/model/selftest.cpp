@@ -372,7 +372,7 @@ void test_illegal(unsigned vlen) {
 
   // legal RVV, not implemented by the unit
   const uint32_t unimplemented[] = {
-      opv(0x31, true, 2, 4, OPMVV, 6),         // vwadd.vv
+      opv(0x2c, true, 4, 2, OPIVV, 6),         // vnsrl.wv
   };
   for (uint32_t insn : unimplemented) {
     d = dispatch(insn, vtype(32, 0), 4);

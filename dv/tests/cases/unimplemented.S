@@ -26,10 +26,10 @@ TEST_BEGIN
   vsub.vv v10, v10, v2
   vse32.v v10, (s2)
   addi s2, s2, 256
-  vwmaccu.vv v8, v2, v4
+  vnsrl.wv v8, v4, v2
   vdivu.vv v6, v2, v4
   vsaddu.vv v6, v2, v4
-  vwadd.vv v8, v2, v4
+  vnclipu.wv v8, v4, v2
 
   // rewrite the destinations and carry on
   vsetvli t1, s11, e32, m8, tu, mu

@@ -147,9 +147,12 @@ package seq_ref_pkg;
           else if (vs1 == 'h11) e = '{"vfirst", K_CPOP, 0, 0};
         end
         'h12: begin
-          if (form == 0 && vs1 inside {2, 3}) e = '{"vext8", K_EXT8, 0, 0};
-          if (form == 0 && vs1 inside {4, 5}) e = '{"vext4", K_EXT4, 0, 0};
-          if (form == 0 && vs1 inside {6, 7}) e = '{"vext2", K_EXT2, 0, 0};
+          if (form == 0 && vs1 == 2) e = '{"vzext.vf8", K_EXT8, 0, 0};
+          if (form == 0 && vs1 == 3) e = '{"vsext.vf8", K_EXT8, 0, 0};
+          if (form == 0 && vs1 == 4) e = '{"vzext.vf4", K_EXT4, 0, 0};
+          if (form == 0 && vs1 == 5) e = '{"vsext.vf4", K_EXT4, 0, 0};
+          if (form == 0 && vs1 == 6) e = '{"vzext.vf2", K_EXT2, 0, 0};
+          if (form == 0 && vs1 == 7) e = '{"vsext.vf2", K_EXT2, 0, 0};
         end
         'h14: begin
           if (form == 0 && vs1 == 1) e = '{"vmsbf", K_MSBF, 0, 0};
@@ -171,9 +174,21 @@ package seq_ref_pkg;
         'h2b: e = '{"vnmsub", K_SSS, 0, 0};
         'h2d: e = '{"vmacc", K_SSS, 0, 0};
         'h2f: e = '{"vnmsac", K_SSS, 0, 0};
-        'h30, 'h31, 'h32, 'h33, 'h38, 'h3a, 'h3b, 'h3c, 'h3d, 'h3f: e = '{"vwop", K_DSS, 0, 0};
+        'h30: e = '{"vwaddu", K_DSS, 0, 0};
+        'h31: e = '{"vwadd", K_DSS, 0, 0};
+        'h32: e = '{"vwsubu", K_DSS, 0, 0};
+        'h33: e = '{"vwsub", K_DSS, 0, 0};
+        'h34: e = '{"vwaddu.w", K_DDS, 0, 0};
+        'h35: e = '{"vwadd.w", K_DDS, 0, 0};
+        'h36: e = '{"vwsubu.w", K_DDS, 0, 0};
+        'h37: e = '{"vwsub.w", K_DDS, 0, 0};
+        'h38: e = '{"vwmulu", K_DSS, 0, 0};
+        'h3a: e = '{"vwmulsu", K_DSS, 0, 0};
+        'h3b: e = '{"vwmul", K_DSS, 0, 0};
+        'h3c: e = '{"vwmaccu", K_DSS, 0, 0};
+        'h3d: e = '{"vwmacc", K_DSS, 0, 0};
         'h3e: if (form == 1) e = '{"vwmaccus", K_DSS, 0, 0};
-        'h34, 'h35, 'h36, 'h37: e = '{"vwop.w", K_DDS, 0, 0};
+        'h3f: e = '{"vwmaccsu", K_DSS, 0, 0};
         default: ;
       endcase
     end
@@ -496,6 +511,27 @@ package seq_ref_pkg;
       "vmsif": return OP_MSIF;
       "viota": return OP_IOTA;
       "vmvnr": return OP_MVNR;
+      "vzext.vf2": return OP_ZEXT2;
+      "vzext.vf4": return OP_ZEXT4;
+      "vzext.vf8": return OP_ZEXT8;
+      "vsext.vf2": return OP_SEXT2;
+      "vsext.vf4": return OP_SEXT4;
+      "vsext.vf8": return OP_SEXT8;
+      "vwaddu": return OP_WADDU;
+      "vwadd": return OP_WADD;
+      "vwsubu": return OP_WSUBU;
+      "vwsub": return OP_WSUB;
+      "vwaddu.w": return OP_WADDU_W;
+      "vwadd.w": return OP_WADD_W;
+      "vwsubu.w": return OP_WSUBU_W;
+      "vwsub.w": return OP_WSUB_W;
+      "vwmulu": return OP_WMULU;
+      "vwmulsu": return OP_WMULSU;
+      "vwmul": return OP_WMUL;
+      "vwmaccu": return OP_WMACCU;
+      "vwmacc": return OP_WMACC;
+      "vwmaccsu": return OP_WMACCSU;
+      "vwmaccus": return OP_WMACCUS;
       default: return OP_ILLEGAL;
     endcase
   endfunction
@@ -523,7 +559,8 @@ package seq_ref_pkg;
       return UNIT_INT;
       OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL, OP_SSRA:
       return UNIT_FXP;
-      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL:
+      OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL,
+      OP_WMULU, OP_WMULSU, OP_WMUL, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS:
       return UNIT_MUL;
       OP_DIVU, OP_DIV, OP_REMU, OP_REM: return UNIT_DIV;
       OP_MV_X_S, OP_MVNR: return UNIT_XLU;
@@ -542,11 +579,27 @@ package seq_ref_pkg;
   endfunction
 
   function automatic bit multiply_add(op_e op);
-    return op inside {OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB};
+    return op inside {OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_WMACCU, OP_WMACC, OP_WMACCSU,
+        OP_WMACCUS};
   endfunction
 
   function automatic bit sets_vxsat(op_e op);
     return op inside {OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_SMUL};
+  endfunction
+
+  // element slots per source element of an extension, log2
+  function automatic int extend_log(op_e op);
+    case (op)
+      OP_ZEXT2, OP_SEXT2: return 1;
+      OP_ZEXT4, OP_SEXT4: return 2;
+      OP_ZEXT8, OP_SEXT8: return 3;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit widening(op_e op);
+    return op inside {OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W,
+        OP_WSUB_W, OP_WMULU, OP_WMULSU, OP_WMUL, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS};
   endfunction
 
   function automatic bit unsigned_immediate(op_e op);
@@ -556,6 +609,7 @@ package seq_ref_pkg;
   function automatic int arith_uop_count(op_e op, logic [7:0] vtype);
     if (op inside {OP_MV_X_S, OP_MV_S_X} || mask_logic(op)) return 1;
     if (mask_unit(op) && op != OP_IOTA) return 1;
+    if (widening(op)) return regs_of(2 * lmul8_of(vtype));
     return regs_of(lmul8_of(vtype));
   endfunction
 
@@ -567,7 +621,7 @@ package seq_ref_pkg;
     int d = in.insn[11:7];
     int s1 = in.insn[19:15];
     int s2 = in.insn[24:20];
-    bit vector_vs1 = funct3 inside {0, 2} && op != OP_ID;
+    bit vector_vs1 = funct3 inside {0, 2} && op != OP_ID && extend_log(op) == 0;
     bit mask_dst = chained(op) || mask_logic(op);
 
     u.op = op;
@@ -667,6 +721,21 @@ package seq_ref_pkg;
       u.src2 = AREG_W'(s2 + k);
     end
 
+    // extensions read part k mod F of source register k / F
+    if (extend_log(op) != 0) begin
+      u.src2 = AREG_W'(s2 + (k >> extend_log(op)));
+      u.src_eew = sew_e'(in.vtype[4:3] - extend_log(op));
+    end
+
+    // widening reads part k mod 2 of narrow register k / 2, and a wide vs2 whole
+    if (widening(op)) begin
+      bit wide_vs2 = op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W};
+      u.dst_eew = sew_e'(in.vtype[4:3] + 1);
+      u.src_eew = wide_vs2 ? u.dst_eew : u.sew;
+      if (u.src1_valid) u.src1 = AREG_W'(s1 + (k >> 1));
+      u.src2 = AREG_W'(wide_vs2 ? s2 + k : s2 + (k >> 1));
+    end
+
     // scalar operand
     if (funct3 inside {4, 6}) begin
       u.use_scalar = 1;
@@ -679,8 +748,8 @@ package seq_ref_pkg;
 
     // old destination
     u.old_valid = (!vm && !(op inside {OP_MERGE, OP_ADC, OP_SBC})) || multiply_add(op) ||
-        mask_dst || op == OP_MV_S_X || lmul8_of(in.vtype) < 8 || in.vstart > k * per_reg ||
-        in.vl < (k + 1) * per_reg;
+        mask_dst || op == OP_MV_S_X || (widening(op) ? 2 : 1) * lmul8_of(in.vtype) < 8 ||
+        in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
   endfunction
 
   function automatic string uop_text(uop_t u);
@@ -948,7 +1017,7 @@ package seq_ref_pkg;
     end
 
     count   = (op == OP_MVNR) ? s1 + 1 : arith_uop_count(op, in.vtype);
-    per_reg = VLEN / sew_bits(in.vtype);
+    per_reg = VLEN / sew_bits(in.vtype) / (widening(op) ? 2 : 1);
     for (int k = 0; k < count; k++) begin
       u = '0;
       u.first = k == 0;
