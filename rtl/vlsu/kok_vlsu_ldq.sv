@@ -310,10 +310,9 @@ module kok_vlsu_ldq
       && copy_done[read_idx];
 
   // A younger entry whose lines have all returned and whose merge copy is
-  // done is read while the oldest still waits, nearest first. Its reads go
-  // ahead of the in-order ones. The in-order path can read every cycle that
-  // the merge stage is free, and would otherwise hold back an entry that it
-  // has already passed, and with it the queue head.
+  // done is taken while the oldest waits for a line, nearest first. Its
+  // reads then go ahead of the in-order ones, so neither path can starve
+  // the other and hold back the queue head.
   logic [LMQ_DEPTH-1:0] complete;
 
   always_comb begin
@@ -324,11 +323,16 @@ module kok_vlsu_ldq
     end
   end
 
+  logic read_waiting;
+
+  assign read_waiting = read_entry && !taken_early[read_idx] && !read_arrived
+      && (!gen_done[read_idx] || read_line < lines[read_idx]);
+
   always_comb begin
     o_pick = 1'b0;
     o_pick_idx = '0;
     for (int unsigned d = LMQ_DEPTH - 1; d >= 1; d--) begin
-      if (PTR_W'(d) < (tail - read_ptr) && complete[read_idx+LMQ_IDX_W'(d)]) begin
+      if (read_waiting && PTR_W'(d) < (tail - read_ptr) && complete[read_idx+LMQ_IDX_W'(d)]) begin
         o_pick = 1'b1;
         o_pick_idx = read_idx + LMQ_IDX_W'(d);
       end
