@@ -468,6 +468,7 @@ module kok_vlsu_tb;
   int traps;
   int early_picks;  // entries read out of order
   int shared_lines;  // micro-ops that take their first line from the one before
+  int share_releases;  // shared lines whose next reader a squash removed
   int first_read_latency;  // latency of the first load request, when set
   int done_order[$];  // instruction x 8 + micro-op, in the order of done
   longint unsigned last_write_cycle[PHYS_REGS];
@@ -510,6 +511,7 @@ module kok_vlsu_tb;
     if (dut.u_agen.probe_pass) segment_probes++;
     if (dut.u_ldq.o_pick && !dut.u_ldq.o_valid) early_picks++;
     if (dut.u_ldq.share_claim) shared_lines++;
+    if (dut.u_ldq.share_release) share_releases++;
     if (dut.u_agen.completing && dut.u_agen.finish_fault && dut.u_agen.g_fault_after) begin
       segment_kept_stops++;
     end
@@ -1240,6 +1242,7 @@ module kok_vlsu_tb;
     st_writes = 0;
     early_picks = 0;
     shared_lines = 0;
+    share_releases = 0;
     first_read_latency = 0;
     done_order.delete();
     done_write_cycle.delete();
@@ -2320,8 +2323,9 @@ module kok_vlsu_tb;
       if (done_order[i] < newest) inversions++;
       if (done_order[i] > newest) newest = done_order[i];
     end
-    $display("  %0d entries read out of order, %0d registers done after a younger one",
-             early_picks, inversions);
+    $display(
+        "  %0d entries read out of order, %0d registers done after a younger one, %0d shared lines, %0d of them left by a squash",
+        early_picks, inversions, shared_lines, share_releases);
     require(early_picks > 0, "no entry was read out of order");
     require(inversions > 0, "every register was done in program order");
   endtask
