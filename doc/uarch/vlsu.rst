@@ -351,7 +351,7 @@ Known limits
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
 - Lines are shared only between micro-ops of one unit-stride instruction. Two instructions that read the same line request it twice, and strided and indexed micro-ops never share.
-- No test has yet squashed a load between two micro-ops that share a line, so the reader count that a squash takes away is checked only by the bound checker's tag assertions (``random_early_writeback_faults`` shares about 200 lines and releases none).
+- No test has yet squashed a load between two micro-ops that share a line, so the release of that line's last reader is untested (``random_early_writeback_faults`` shares about 200 lines and releases none).
 - The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.
 - The out-of-order path reads a micro-op only when all its lines have returned, and only while the in-order path has no line to read, so a micro-op whose lines trickle in still waits for the older ones.
 - Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.
