@@ -135,7 +135,10 @@ module kok_lane_alu
     end
   end
 
-  kok_lane_adder u_adder (
+  // The carry ops take their carry from v0, which reaches X late.
+  kok_lane_adder #(
+      .LATE_CARRY(1'b1)
+  ) u_adder (
       .sew      (work_sew),
       .x        (adder_x),
       .y        (adder_y),
