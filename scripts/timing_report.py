@@ -16,6 +16,11 @@ UNITS = [
 ]
 
 
+# An output that a flop drives directly, or through one short level of
+# logic, arrives within this time of the clock edge at the slow corner.
+LATE_OUTPUT_PS = 150.0
+
+
 class ReportError(Exception):
     pass
 
@@ -121,10 +126,24 @@ def parse_summary(text):
     for line in text.splitlines():
         key, _, value = line.partition(" ")
         summary[key] = value
-    for key in ("clock_period", "worst_slack", "total_negative_slack", "registers"):
+    for key in ("clock_period", "worst_slack", "total_negative_slack", "registers",
+                "worst_slack_from_registers"):
         if key not in summary:
             raise ReportError(f"timing summary has no {key} line")
     return summary
+
+
+# UNIT OUTPUTS
+def parse_boundary(text):
+    outputs = []
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) != 4 or fields[1] not in ("register", "port"):
+            raise ReportError(f"boundary report line not understood: {line}")
+        outputs.append((fields[0], fields[1], float(fields[2]), fields[3]))
+    if not outputs:
+        raise ReportError("boundary report lists no output")
+    return outputs
 
 
 def main():
@@ -145,6 +164,9 @@ def main():
         groups = {}
         for group in (UNITS if arguments.top == "kok_vpu" else []) + ["top"]:
             groups[group] = parse_unit_report(read(arguments.timing / f"unit_{group}.rpt"), group)
+        outputs = []
+        if arguments.top != "kok_vpu":
+            outputs = parse_boundary(read(arguments.timing / "boundary.rpt"))
     except ReportError as error:
         print(f"timing_report: {error}", file=sys.stderr)
         return 1
@@ -160,6 +182,7 @@ def main():
     print(f"  registers {summary['registers']}")
     print(f"  worst slack {summary['worst_slack']} ps")
     print(f"  total negative slack {summary['total_negative_slack']} ps")
+    print(f"  worst slack of paths from registers {summary['worst_slack_from_registers']} ps")
     print(f"  {'unit':<14} {'endpoints':>9} {'failing':>8} {'tns ps':>10} {'worst ps':>9}")
     for group, (header, paths) in groups.items():
         worst = f"{paths[0][0]:.1f}" if paths else "-"
@@ -174,6 +197,16 @@ def main():
         print(f"  {group}")
         for slack, start, end in paths:
             print(f"    {slack:>8.1f}  {start} -> {end}")
+
+    if outputs:
+        late = [output for output in outputs if output[1] == "port" or output[2] > LATE_OUTPUT_PS]
+        print()
+        print(f"Outputs driven through logic, over {LATE_OUTPUT_PS:.0f} ps after the clock edge "
+              "or straight from an input port (delay after the port)")
+        if not late:
+            print("  none")
+        for signal, kind, delay, start in sorted(late, key=lambda output: -output[2]):
+            print(f"  {signal:<32} {kind:<8} {delay:>7.1f}  {start}")
 
     print()
     if setup_warnings:

@@ -21,6 +21,12 @@ puts $channel "clock_period [get_property [get_clocks clk] period]"
 puts $channel "worst_slack [format %.1f [worst_slack -max]]"
 puts $channel "total_negative_slack [format %.1f [total_negative_slack -max]]"
 puts $channel "registers [llength [all_registers -cells]]"
+# Paths that start at a flop, leaving out the input ports and their budget.
+set internal [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+  -group_path_count 1]
+if {[llength $internal] > 0} {
+  puts $channel "worst_slack_from_registers [format %.1f [get_property [lindex $internal 0] slack]]"
+}
 close $channel
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end > $reports/worst_endpoints.rpt
@@ -88,4 +94,38 @@ foreach group [concat $units top] {
     report_checks -path_delay max -to $endpoints($group) -group_path_count 5 \
       -endpoint_path_count 1 -fields {fanout} -digits 1 >> $reports/unit_$group.rpt
   }
+}
+
+# UNIT BOUNDARY
+# For a unit synthesized alone, the worst path to every output port, by
+# signal: where it starts and how much delay lies between the launching
+# clock edge (or the input port) and the port. A path from an input port
+# crosses the unit in one cycle.
+if {$::env(TIMING_TOP) ne "kok_vpu"} {
+  set input_delay [expr {0.30 * [get_property [get_clocks clk] period]}]
+  set path_ends [find_timing_paths -path_delay max -to [all_outputs] \
+    -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+  foreach path_end $path_ends {
+    set points [get_property $path_end points]
+    set start_pin [get_property [lindex $points 0] pin]
+    set arrival [get_property [lindex $points end] arrival]
+    set port [get_full_name [get_property $path_end endpoint]]
+    set signal [regsub {\[[0-9]+\]$} $port ""]
+    if {[get_property $start_pin is_port]} {
+      set kind port
+      set delay [expr {$arrival - $input_delay}]
+    } else {
+      set kind register
+      set delay $arrival
+    }
+    if {![info exists worst($signal)] || $delay > [lindex $worst($signal) 1]} {
+      set worst($signal) [list $kind $delay [get_full_name $start_pin]]
+    }
+  }
+  set channel [open $reports/boundary.rpt w]
+  foreach signal [lsort [array names worst]] {
+    lassign $worst($signal) kind delay start
+    puts $channel "$signal $kind [format %.1f $delay] $start"
+  }
+  close $channel
 }
