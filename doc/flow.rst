@@ -594,9 +594,19 @@ The flow refuses an inferred memory of more than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``), and ``make synth`` keeps that limit. The RAM
 wrappers map every larger ``kok_ram_1r1w`` onto register file macros, as
 listed in the RAM macros section of the microarchitecture note, and the
-flow reads the macros as black boxes. The run of ``make synth BUILD=small``
-on the current RTL found 86 inferred memories and none past the limit. The
-largest is the line data at exactly 4,096 bits (8 x 512).
+flow reads the macros as black boxes. An earlier run of
+``make synth BUILD=small`` found 86 inferred memories and none past the
+limit. The largest is the line data at exactly 4,096 bits (8 x 512).
+
+On the large build the load-store unit does not pass this check. The
+segment image of the store queue (``seg_image`` in ``kok_vlsu_stq``, eight
+fields of two 512-bit beats) is inferred as one memory of 8 x 1,024 bits,
+and ``make synth BUILD=large SYNTH_TOP=kok_vlsu`` stops in memory inference.
+The send stage reads every field of the image at once, so it cannot move
+onto a one-port-read macro as it stands. It is listed as a known issue. The
+unit figures of the large load-store unit below come from a run with
+``SYNTH_MEMORY_MAX_BITS=8192`` on the make command line, which lets this
+array through as flops and changes nothing else.
 
 Reports
 ~~~~~~~
@@ -612,6 +622,17 @@ under the top level. Negative slack does not fail the target, and those
 paths are printed again as a list of failing setup paths. A missing report,
 a unit without cells or paths, or cell counts that do not add up to the
 design total fail the target.
+
+The summary also gives the worst slack of the paths that start at a flop.
+For a unit synthesized alone this leaves out its input ports, whose 667 ps
+of input delay stands for the neighbouring unit and a wire. Note that the
+flow's ABC step maps against the clock period alone and is never told the
+input delays, so a path from an input port is mapped as if it had the
+whole cycle. A unit run also lists every output port whose worst path
+starts at an input port, or starts at a flop and reaches the port more than
+150 ps after the clock edge. That is about the clock-to-output delay of a
+flop and one gate with its fanout at the slow corner. The per-signal data
+is kept in ``boundary.rpt`` next to the other reports.
 
 Results
 ~~~~~~~
