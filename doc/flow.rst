@@ -637,74 +637,97 @@ is kept in ``boundary.rpt`` next to the other reports.
 Results
 ~~~~~~~
 
-Neither build has been synthesized whole on the current RTL, which holds
-the new lane datapaths, the multiply and divide pipes and the line data on
-macros. Both runs were made on a machine shared with other jobs, at a load
-average near 45 on eight cores, with every job limited to six of them.
+Neither build has been synthesized whole on the current RTL. Every run
+below was made on a machine shared with six other jobs, with each job
+limited to six of the eight cores.
 
-- ``make synth BUILD=small`` was killed by the kernel's out-of-memory
-  handler after 58 minutes, at 7.0 GB, in the technology mapping of the
-  flow's fine synthesis, while other jobs held about half of the 24 GB. It got
-  through memory inference, which gave the memory count above.
-- ``make synth BUILD=large`` was stopped by hand after 70 minutes, still in
-  coarse synthesis at 2.4 GB. Its elaborated netlist is 3.5 times the small
-  build's, so it would have reached the small run's fatal step only hours
-  later and needed more memory than the machine had free.
+- ``make synth BUILD=small`` was stopped by hand after 33 minutes, at
+  13.2 GB resident, in the fine optimization ahead of technology mapping,
+  because the machine's memory and swap were both used up. An earlier
+  attempt was killed by the kernel at 7.0 GB after 58 minutes.
+- ``make synth BUILD=large`` was not started. Its elaborated netlist is
+  about 3.5 times the small build's, and its load-store unit stops at the
+  memory check (see RAM arrays).
 
-We therefore synthesized units alone with ``SYNTH_TOP``, from the same
-config and SDC. Each unit port gets the block's port constraints, so a path
-that crosses units is not timed whole. The table lists every run that
-finished, with its target, cell count, cell area and worst setup slack at
-the slow corner.
+Both builds were therefore synthesized unit by unit with ``SYNTH_TOP``,
+from the same config and SDC. Each unit port carries the block's port
+constraints, so no path between units is timed whole. The table gives
+every unit run on the current RTL, with the worst setup slack of all paths
+and of the paths that start at a flop, both at the slow corner. Each row
+was measured by ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 12 10 26
+   :widths: 16 8 11 10 10 10 35
 
-   * - Target
+   * - Unit
+     - Build
      - Cells
      - Area (um2)
      - Slack (ps)
+     - From flops (ps)
      - Worst path
-   * - ``make synth BUILD=small SYNTH_TOP=kok_rob``
-     - 22,140
-     - 2,950
-     - 560
-     - an entry flop to ``ctrl.commit_mem``
-   * - ``make synth BUILD=small SYNTH_TOP=kok_rename``
-     - 14,383
-     - 1,750
-     - 360
-     - ``uop_in.uop`` to ``rob_alloc.ruop``, port to port
-   * - ``make synth BUILD=small SYNTH_TOP=kok_sequencer``
-     - 5,801
-     - 802
-     - 672
-     - an unnamed flop to ``u_splitter.hold``
-   * - ``make synth BUILD=small SYNTH_TOP=kok_xlu``
-     - 1,927
-     - 248
-     - 833
-     - ``ctrl.squash`` to ``xlu_done.valid``, port to port
-   * - ``make synth BUILD=small SYNTH_TOP=kok_lane``
-     - 126,518
-     - 15,100
-     - -47
-     - ``mask_fragment`` port to ``g_pipe[0].u_pipe.w_result``
+   * - ``kok_lane``
+     - large
+     - 149,064
+     - 17,700
+     - -199
+     - 183
+     - ``spread_valid[1]`` port to ``g_pipe[1].u_pipe.g_fxp.u_fxp.w_value``
+   * - ``kok_lane`` (before the ALU carry change)
+     - small
+     - 129,057
+     - 15,300
+     - -125
+     - 173
+     - ``spread_valid[1]`` port to ``g_pipe[1].u_pipe.g_fxp.u_fxp.w_value``
+   * - ``kok_issue``
+     - large
+     - 109,254
+     - 13,600
+     - 132
+     - 394
+     - ``ctrl.squash`` port to ``lanes.xlu_wr_grant`` port
+@@VLSU@@
+@@LBUF@@
 
-The lane fails setup at five endpoints, by 142 ps in total. Every one of
-them starts at the ``mask_fragment`` port, which carries 667 ps of input
-delay, and runs through about 1.5 ns of carry and result logic in the
-first integer pipe to its ``w_result`` register. In the block the fragment
-comes from a cross-lane unit flop, so the path would gain most of its input
-delay back before wire delay is added, but the block run that would show it
-did not finish. The lane has 126,518 cells and 9,724 flops after its
-datapath rewrite, against 74,079 cells before.
+Every failing path of the lanes starts at an input port from the spread
+stage (``kok_xlu_spread``), which feeds the spread operands of ``vzext``
+and ``vsext`` into the integer pipes in X. The worst paths are listed below, with the
+best slack each reached. In the block both ports are driven from spread
+stage flops, through one multiplexer for ``spread_b``, and cross the lane
+array on their way. The lanes' own paths meet timing with 183 ps to spare
+on the large build.
 
-The cross-lane unit measured here holds only the mask fragment broadcast
-and the scalar results, because its permutation, reduction and mask engines
-are not instantiated in it yet. Every other unit of either build is not
-measured on this RTL.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Path
+     - Large (ps)
+     - Small (ps)
+     - Logic after the port
+   * - ``spread_valid`` to the fixed-point pipe's ``w_value``
+     - -199
+     - -125
+     - operand select with a fanout of 64, the adder and the result select
+   * - ``spread_b`` to the fixed-point pipe's ``w_value``
+     - -100
+     - not measured
+     - the same without the select fanout
+
+The mask fragment path that failed before (``mask_fragment`` through the
+ALU adder's carry chain into ``w_result``, -47 ps on the small build) now
+has 521 ps to spare on the large build. The ALU adder no longer sends the
+v0 carry through its prefix network. A second generate network starts
+every element with a carry of one, and each element picks one of the two
+carries by its v0 bit (``LATE_CARRY`` in ``kok_lane_adder``). The small
+build's lane was not run again after this change, and its row above still
+holds the old adder, where the fragment path had 78 ps to spare.
+
+The small build's issue, load-store, line buffer and cross-lane units, and
+the sequencer, rename and reorder buffer of both builds, were not
+synthesized on the current RTL. The figures of an earlier RTL follow.
 
 Earlier RTL
 ~~~~~~~~~~~

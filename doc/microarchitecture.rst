@@ -115,6 +115,64 @@ Interfaces between units
 
 A receiver's ready never depends on the valid of the same interface. ``kok_vrf_if`` and ``kok_lbuf_if`` responses carry no ready, because the requester reserves room before it asks.
 
+Timing at unit boundaries
+=========================
+
+Most signals between units leave a flop, or one short level of logic after one (a valid gated by ``ctrl.squash``, a ready formed from a registered count). The signals in the table below do not. We measured them with ``make synth SYNTH_TOP=<unit>``, which lists every output port of a unit reached more than 150 ps after the clock edge or straight from an input port (see the flow note, section Synthesis). The delay column gives the worst delay from the launching clock edge to the port, or from the input port for a path through the unit, on the large build. Signals marked as read from the RTL belong to units that were not synthesized alone on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 10 56
+
+   * - Signal
+     - From, to
+     - Delay (ps)
+     - Driver and reason
+   * - ``vrf_rd_data``, ``mask_slice``, ``spread_slice``
+     - lane to issue (and on to the load-store unit), cross-lane unit, spread stage
+     - 369
+     - The bank read register inside the RAM wrapper, then the bank and port select, which are decoded from registered bank numbers. A register after the select would add a cycle to every register read. Every receiver writes the data into a register or buffer as it arrives, and the issue unit passes ``vrf_rd_data`` on without logic
+   * - ``net_slice``
+     - lane to cross-lane unit
+     - 425
+     - The same bank read with the network port select (``rd_bank_q``), for the same reason
+   * - ``lanes.xlu_wr_grant``
+     - issue to cross-lane unit
+     - 757 after the port
+     - The grant answers the cross-lane unit's write request in the same cycle, against the bank write slots of the cycle and ``ctrl.squash``. The path starts in the reorder buffer and ends in the cross-lane unit, so it crosses three units
+   * - ``preg.issue_busy``
+     - issue to rename
+     - 483 after the port
+     - The OR of the busy registers of every queue entry, the operand streams and ``lanes.xlu_busy``, decoded to one bit per physical register. Rename needs the current value to release a register in the cycle its last reader leaves. The path from ``lanes.xlu_busy`` crosses the cross-lane unit, the issue unit and rename
+   * - ``mem_uop.ruop``, ``mem_uop.valid``
+     - issue to load-store unit
+     - 537, 293
+     - The head entry of the memory queue, read through the queue's head pointer. The load-store unit takes the micro-op in the cycle it is accepted
+   * - ``issue_in.queue_ready``, ``arith_done.valid``
+     - issue to rename, reorder buffer
+     - 218, 253 after the port
+     - Gated by ``ctrl.squash`` from the reorder buffer in the same cycle, so no micro-op enters or completes during a squash. The ready also passes through rename into the reorder buffer and the sequencer (see rename below)
+   * - ``vrf.rd_ready``, ``vrf.wr_ready``
+     - issue to load-store unit
+     - 203, 163 after the port
+     - The free read or write port of the bank that the request names, so the ready depends on the request's register in the same cycle. The path starts and ends in the load-store unit
+   * - ``lanes.net_wr_valid``, ``lanes.net_wr_preg``
+     - issue to lanes
+     - 202, 244
+     - A two-entry stage register and the select between its entries
+   * - ``rob_alloc.valid``, ``rob_alloc.ruop``, ``issue_in.valid``, ``issue_in.ruop``, ``uop_in.ready``
+     - rename to reorder buffer, issue, sequencer
+     - read from the RTL
+     - Rename is one combinational stage. The sources are looked up in the map table from the sequencer's output register, and the micro-op is accepted only when the reorder buffer, the issue queue and the free list all have room. The paths from ``rob_alloc.ready`` and ``issue_in.queue_ready`` through rename to the sequencer, the issue unit and the reorder buffer cross three units. A register stage after rename would remove them at the cost of one cycle on every instruction
+   * - ``ctrl.commit_valid``, ``ctrl.commit_rob_idx``, ``ctrl.commit_mem``, ``commit.*``
+     - reorder buffer to rename, issue, load-store unit
+     - read from the RTL
+     - The commit decision for the two oldest entries, read from the entry array at the head pointer. Receivers act on a commit in the cycle it happens
+   * - ``lanes.xlu_busy``, ``cmd.net_wr_data``
+     - cross-lane unit to issue, lanes
+     - read from the RTL
+     - The busy bits are decoded from the engines' records, and the write data is picked among the engines by a registered engine number
+
 RAM macros
 ==========
 
