@@ -603,10 +603,12 @@ segment image of the store queue (``seg_image`` in ``kok_vlsu_stq``, eight
 fields of two 512-bit beats) is inferred as one memory of 8 x 1,024 bits,
 and ``make synth BUILD=large SYNTH_TOP=kok_vlsu`` stops in memory inference.
 The send stage reads every field of the image at once, so it cannot move
-onto a one-port-read macro as it stands. It is listed as a known issue. The
-unit figures of the large load-store unit below come from a run with
-``SYNTH_MEMORY_MAX_BITS=8192`` on the make command line, which lets this
-array through as flops and changes nothing else.
+onto a one-port-read macro as it stands. It is listed as a known issue. A
+run with ``SYNTH_MEMORY_MAX_BITS=8192`` on the make command line, which
+lets this array through as flops and changes nothing else, passed memory
+inference and was stopped by hand after 55 minutes in technology mapping,
+to free the machine for the other checks. The large load-store unit
+therefore has no figures.
 
 Reports
 ~~~~~~~
@@ -688,8 +690,6 @@ was measured by ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - 132
      - 394
      - ``ctrl.squash`` port to ``lanes.xlu_wr_grant`` port
-@@VLSU@@
-@@LBUF@@
 
 Every failing path of the lanes starts at an input port from the spread
 stage (``kok_xlu_spread``), which feeds the spread operands of ``vzext``
@@ -725,9 +725,13 @@ carries by its v0 bit (``LATE_CARRY`` in ``kok_lane_adder``). The small
 build's lane was not run again after this change, and its row above still
 holds the old adder, where the fragment path had 78 ps to spare.
 
-The small build's issue, load-store, line buffer and cross-lane units, and
-the sequencer, rename and reorder buffer of both builds, were not
-synthesized on the current RTL. The figures of an earlier RTL follow.
+The large build's line buffer (``make synth BUILD=large SYNTH_TOP=kok_lbuf``)
+was stopped by hand after 56 minutes, 49 of them in technology mapping, when
+the time for this round ran out, so its MSHR and tag CAMs are not timed.
+The small build's issue, load-store, line buffer and cross-lane units, the
+large build's cross-lane unit, and the sequencer, rename and reorder buffer
+of both builds were not synthesized on the current RTL. The figures of an
+earlier RTL follow.
 
 Earlier RTL
 ~~~~~~~~~~~
