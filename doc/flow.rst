@@ -726,8 +726,8 @@ build's lane was not run again after this change, and its row above still
 holds the old adder, where the fragment path had 78 ps to spare.
 
 The large build's line buffer (``make synth BUILD=large SYNTH_TOP=kok_lbuf``)
-was stopped by hand after 56 minutes, 49 of them in technology mapping, when
-the time for this round ran out, so its MSHR and tag CAMs are not timed.
+was stopped by hand after 56 minutes, 49 of them in technology mapping,
+before it finished, so its MSHR and tag CAMs are not timed.
 The small build's issue, load-store, line buffer and cross-lane units, the
 large build's cross-lane unit, and the sequencer, rename and reorder buffer
 of both builds were not synthesized on the current RTL. The figures of an
