@@ -21,7 +21,7 @@ Plan review
      - ``vlseg2e64.v`` with field 1 of segment 5 on an unmapped page. Field 0 never finishes translating and blocks the fault, or undoing field 1 loses segments 0 to 4.
      - Deadlock, data corruption
      - Faults are handled per instruction. Every micro-op completes up to its own limit and commits, and none is undone.
-     - ``unit-rename_rob`` test segment_fof and ``unit-seq`` test segment_shapes cover the reorder buffer and sequencer side, and ``unit-vlsu`` test segment_load_fault_in_mid_segment the load side at every field count and EEW. Segment stores fail in ``unit-vlsu`` and the class stays off in the sequencer, so the top-level ``segment`` and ``segment_page`` programs are known failing
+     - ``unit-rename_rob`` test segment_fof and ``unit-seq`` test segment_shapes cover the reorder buffer and sequencer side, and ``unit-vlsu`` tests segment_load_fault_in_mid_segment, segment_store_fault_in_mid_segment and random_segments_faults the load-store side at every field count and EEW. The top-level programs ``segment_page``, ``trap_resume`` and ``rmem_1`` to ``rmem_4`` run it on both builds
    * - 2
      - A gather element joins an MSHR that was sent before an older scatter to the same line was acknowledged, and returns the value from before the scatter.
      - Data corruption
@@ -31,7 +31,7 @@ Plan review
      - A divide's destination is released by a younger register move before the divide writes it, reallocated, and then overwritten by the late divide.
      - Data corruption
      - A released register returns to the free list only after its producer has written it or was squashed.
-     - ``unit-rename_rob`` random test with random busy bits, the issue checker assertions ``a_not_ready_early`` and ``a_div_busy_to_write`` with random divides and squashes in ``unit-exec``. The top-level ``reg_reuse`` program also needs whole-register moves, which are not built
+     - ``unit-rename_rob`` random test with random busy bits, the issue checker assertions ``a_not_ready_early`` and ``a_div_busy_to_write`` with random divides and squashes in ``unit-exec``. and the top-level ``reg_reuse`` program
    * - 4
      - ``vredsum.vs v9,v8,v1`` at LMUL 8 reads its own partial sum as source v9.
      - Data corruption
@@ -71,7 +71,7 @@ Plan review
      - ``vsseg3e8.v`` at vl 32 on the small build needs 96 store queue entries against 64, and nothing drains.
      - Deadlock
      - Store micro-ops are element ranges that fit half the queue, and they commit and drain range by range.
-     - ``unit-seq`` test segment_store_sweep and the sequencer assertion ``a_store_range_fits``. Segment stores are not built in the load-store unit
+     - ``unit-seq`` test segment_store_sweep and the sequencer assertion ``a_store_range_fits``, ``unit-vlsu`` tests segment_stores_every_nf and random_segments, whose ranges together exceed the store queue, and the top-level ``segment`` program, which holds this ``vsseg3e8.v`` case, on both builds
    * - 12
      - A fill with SLVERR allocates garbage, and a refused scatter leaves its data in the buffer.
      - Data corruption
@@ -255,10 +255,45 @@ These cases were found while the units were built, by their own tests, assertion
    * - 41
      - A masked ``vwadd.vv`` with v0, vs1 and vs2 in physical registers of the same bank parity needs three reads of each of two banks in its read cycle, which the slot table never grants, so the arithmetic queue would never pick it.
      - Deadlock
-     - Planned with the widening forms: vs1 is read two cycles after select, v0 and vs2 three cycles after, and the micro-op starts two cycles late with its read slots claimed ahead.
-     - Not yet covered. Widening forms are not built, and ``widen_narrow`` will cover the row
+     - vs1 is read two cycles after select, v0 and vs2 three cycles after, and the micro-op starts two cycles late with its read slots claimed ahead. The spread stage holds the early vs1 in a register of its own.
+     - ``unit-exec`` phase "masked widening in one bank parity" on both builds (60 masked ``vwadd``, ``vwmacc``, ``vwsubu`` and ``vwmulsu`` micro-ops, each started two cycles late), and the top-level ``widen_forms`` program
    * - 42
      - Extension micro-ops spread back to back in both integer pipes overwrote a single spread operand register before the first micro-op's beat 1 left X.
      - Data corruption
      - Each pipe has its own spread operand register.
-     - Assertion ``a_operand_in_x`` in ``rgen_extend_1`` and ``rgen_extend_2``, run on the small build with the extension class enabled. The class stays off until the large build has run them, so the row is not yet covered in CI
+     - Assertions ``a_operand_a_in_x`` and ``a_operand_b_in_x`` in ``extend``, ``rgen_extend_1`` and ``rgen_extend_2`` on both builds
+   * - 43
+     - A two-cycle-late widening micro-op reads v0 at S+3 in the cycle a masked multiply picked at S+1 reads it, on the one v0 read command.
+     - Data corruption
+     - The v0 read is claimed a cycle ahead (``mask_next``) and a pick that would meet it waits.
+     - Assertion ``a_one_mask_source`` in the random mix of ``unit-exec`` on both builds
+   * - 44
+     - Two-cycle-late picks in consecutive cycles, or from the multiply and arithmetic queues, meet on the one spread read command.
+     - Data corruption
+     - The spread read is claimed ahead (``spread_next``, ``spread_busy``).
+     - Assertion ``a_one_spread_source`` in ``unit-exec`` on both builds
+   * - 45
+     - A two-cycle-late widening multiply writes at slot offset 9, where the divider posted its writes without a check.
+     - Data corruption
+     - The bank slot table has 11 offsets and the divider posts at offset 10.
+     - Lane assertion ``a_one_write`` in ``unit-exec``, which mixes divides with widening multiplies
+   * - 46
+     - A two-cycle-late vs1 overwrites the previous micro-op's operand register in the same pipe while its second beat is still in use.
+     - Data corruption
+     - The spread stage has an early register for the late vs1.
+     - Assertion ``a_operand_a_in_x`` and the same-parity phase of ``unit-exec``
+   * - 47
+     - A stream of fills installs two lines in three cycles, because the first victim choice for the next fill is the line just taken and both choices are then often busy. The large build's gather stops at 0.657 elements per cycle.
+     - Target
+     - The three best victims are ranked and the next pair leaves out the line the fill takes this cycle.
+     - Top-level ``gather_rate`` region 20 on the large build, the line-buffer assertion that a fill never takes the line installed the cycle before, and the lookup model's consecutive-install cover
+   * - 48
+     - With fills at one per cycle, a buffer full of stale temporal lines locks out a new hot table (``hot_table_aged`` 0% on the large build).
+     - Target
+     - While fewer than 7 of 32 lines are nontemporal, temporal lines are chosen first (the small build's minimum is 1, which changes nothing).
+     - ``unit-lbuf`` test hot_table_aged on the large build
+   * - 49
+     - A busy nontemporal first choice sends a fill to a hot line (small build ``hot_table`` 94%).
+     - Target
+     - For the cycle after a fill takes a nontemporal line, a temporal choice is held back and the fill waits.
+     - Top-level ``hot_table`` on the small build
