@@ -164,6 +164,15 @@ it after 25 minutes, still in the large build's ``kok_sim`` build and unit
 testbench builds, with only ``unit-lanedp`` finished (382 s), so there is
 no six-core figure.
 
+The landed code adds segment accesses, extensions, the widening forms and
+27 top-level runs per build to the code timed above. It ran ``.ci/run`` once
+on a fresh clone with an empty home folder, on all 8 cores of the machine
+with nothing else running, in 27 min 14 s: ``lint test elab`` 10 min 4 s for
+the large build and 4 min 17 s for the small build, the mutants 10 min 50 s
+(28 killed, two waived) and ``make formal`` 2 min 3 s (nine checks). The
+large build passed 39,562 checks and the small build 39,561, with 11 and 12
+known failures. We did not time this code on two cores.
+
 Lint
 ----
 

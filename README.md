@@ -72,12 +72,13 @@ Targets come from the requirements. Every figure names the make target that meas
 | Hot-table hit rate from the second pass, at the line buffer's own port | 90% | 100% on both builds in every hot-table test, including whole gathers as the top-level program issues them (seed 1) | `make test` (`unit-lbuf`) |
 | Hot-table hit rate from the second pass, top level | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds (seed 1) | `make test` (`hot_table`) |
 | Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | large 0.861, small 0.232 (seed 1) | `make test` (`gather_rate`, region 20) |
+| The same with 4 KB pages, for information | none | large 0.125, small 0.115 | `make test` (`gather_rate`, region 21) |
 | Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 81.1%, small 47.3% (missed) | `make test` (`axpy`) |
 | Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat, 0.25 lines) | large 1.000 and 1.000 lines per cycle, small 0.250 and 0.251 | `make test` (`unit-vlsu`) |
 | Cells and setup slack at 450 MHz, ASAP7 slow corner, before placement, per unit | 0 ps or more | large `kok_lane` 149,064 cells, −199 ps (missed; +183 ps on paths that start at a flop), large `kok_issue` 109,254 cells, +132 ps. On the RTL of the previous landing (small build): `kok_rob` 22,140 cells +560 ps, `kok_rename` 14,383 +360 ps, `kok_sequencer` 5,801 +672 ps, `kok_lane` 129,057 cells −125 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
 | Whole-design cells and setup slack, both builds | 0 ps or more | not measured (see Known issues) | `make synth` |
 | Line and branch coverage, small build | 90% each, and every cover point | 95.9% of lines and 98.4% of branches, 14 of 15 cover points | `make coverage BUILD=small` |
-| `.ci/run` wall time | 10 minutes aimed for lint, test and elaboration, under 75 minutes on two cores | see the flow document, section CI time, for the figures of this code. Before the last merges of segments, widening and 25 more top-level runs, two cores took 69 min 53 s (large build 30 min 28 s, small build 12 min 38 s, mutants 24 min 8 s, formal 2 min 39 s), with the other six cores loaded by other jobs | `.ci/run` |
+| `.ci/run` wall time | 10 minutes aimed for lint, test and elaboration, under 75 minutes on two cores | this code on 8 cores of an otherwise idle machine, fresh clone and empty home folder: 27 min 14 s (large build 10 min 4 s, small build 4 min 17 s, mutants 10 min 50 s, formal 2 min 3 s). On two cores, before the merges of segments, widening and 27 more top-level runs per build, with the other six cores loaded: 69 min 53 s (large 30 min 28 s, small 12 min 38 s, mutants 24 min 8 s, formal 2 min 39 s). This code was not timed on two cores | `.ci/run` |
 
 `make test` runs every unit testbench, the reference model's self-test, and 145 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. `make formal BUILD=small` passes its nine checks: the FIFO proof (unbounded), the MSHR proof (bounded at depth 16), their cover runs, the FIFO harness in Verilator, and three deliberate test bugs, each written into a copy of a design file and caught. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
@@ -102,7 +103,7 @@ Targets not yet met or not measured:
 - Three paths cross three units in one cycle, which the requirements forbid: the reorder buffer's squash through the issue unit's write grant into the cross-lane unit, the cross-lane unit's busy flag through the issue unit's busy register check into rename, and the ready signals of the reorder buffer and issue unit through rename's fire into the reorder buffer, issue unit and sequencer. Outputs that are not driven from a flop or one short level of logic are listed in the microarchitecture document.
 - Hold and the fast corner are not measured.
 - Coverage misses the cover point `c_trace_every_slot` (four line-buffer events in one cycle), so `make coverage` fails, and the large build's coverage is not measured.
-- CI time. lint, test and elaboration of both builds take about 43 minutes on two cores, far over the 10-minute aim. The two-core figure of the whole script was taken before the last merges and with the other cores loaded, so the current two-core figure is not known.
+- CI time. lint, test and elaboration of both builds take 14 minutes on 8 cores and took about 43 minutes on two cores before the last merges, over the 10-minute aim. The two-core figure of the landed code is not known. The eight-core run grew from its earlier figure by about a fifth with the new runs, so the two-core time may now be near the 75-minute aim.
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, not proved equivalent with eqy or mcy, and the two waivers allowed are used up.
