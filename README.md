@@ -103,7 +103,7 @@ Targets not yet met or not measured:
 - Three paths cross three units in one cycle, which the requirements forbid: the reorder buffer's squash through the issue unit's write grant into the cross-lane unit, the cross-lane unit's busy flag through the issue unit's busy register check into rename, and the ready signals of the reorder buffer and issue unit through rename's fire into the reorder buffer, issue unit and sequencer. Outputs that are not driven from a flop or one short level of logic are listed in the microarchitecture document.
 - Hold and the fast corner are not measured.
 - Coverage misses the cover point `c_trace_every_slot` (four line-buffer events in one cycle), so `make coverage` fails, and the large build's coverage is not measured.
-- CI time. lint, test and elaboration of both builds take 14 minutes on 8 cores and took about 43 minutes on two cores before the last merges, over the 10-minute aim. The two-core figure of the landed code is not known. The eight-core run grew from its earlier figure by about a fifth with the new runs, so the two-core time may now be near the 75-minute aim.
+- CI time. lint, test and elaboration of both builds take 14 minutes on 8 cores and took about 43 minutes on two cores before the last merges, over the 10-minute aim. The two-core figure of the landed code is not known. The code timed on two cores had 27 fewer top-level runs per build, and its segment and widening programs stopped at their first trap, so the landed code may come closer to the 75-minute aim.
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, not proved equivalent with eqy or mcy, and the two waivers allowed are used up.
