@@ -363,4 +363,32 @@ package kok_pkg;
     endcase
   endfunction
 
+  // A segment store micro-op covers the segments that fit half the store
+  // address queue, with two parts per element wider than a byte because it
+  // may straddle a line. It never crosses a data register, nor an index
+  // register for indexed stores, and a group takes eight micro-ops at most.
+  // The result is signed, because the floor is negative for small groups.
+  function automatic logic signed [5:0] segment_range_log(logic [2:0] nf, sew_e eew,
+                                                          sew_e index_eew, logic indexed,
+                                                          logic [1:0] group_log);
+    logic        [1:0] fields_log;  // fields rounded up to a power of two, log2
+    logic signed [5:0] elem_log;
+    logic signed [5:0] index_log;
+    logic signed [5:0] floor_log;
+    logic signed [5:0] range_log;
+    unique case (nf)
+      3'd1: fields_log = 2'd1;
+      3'd2, 3'd3: fields_log = 2'd2;
+      default: fields_log = 2'd3;
+    endcase
+    elem_log = 6'($clog2(VLENB)) - 6'(eew);
+    index_log = 6'($clog2(VLENB)) - 6'(index_eew);
+    floor_log = 6'(group_log) + elem_log - 6'sd3;
+    range_log = 6'($clog2(STORE_QUEUE / 2)) - 6'(fields_log) - ((eew != SEW_8) ? 6'sd1 : 6'sd0);
+    if (range_log > elem_log) range_log = elem_log;
+    if (indexed && range_log > index_log) range_log = index_log;
+    if (range_log < floor_log) range_log = floor_log;
+    return range_log;
+  endfunction
+
 endpackage

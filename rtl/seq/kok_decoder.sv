@@ -201,41 +201,17 @@ module kok_decoder
   end
 
   // SEGMENT STORE RANGES
-  // A range holds a power of two of segments whose element parts fit in
-  // half the store address queue, with two parts per element wider than a
-  // byte because it may straddle a line. It never crosses a data register,
-  // nor an index register for indexed stores.
-  localparam int unsigned HALF_QUEUE_LOG = $clog2(STORE_QUEUE / 2);
-
-  logic              seg_store;
-  logic        [1:0] fields_log;  // fields rounded up to a power of two, log2
-  logic signed [5:0] range_fit;
-  logic signed [5:0] range_log_s;
-  logic signed [5:0] elem_log;
-  logic signed [5:0] index_log;
-  logic signed [5:0] range_floor;
+  logic                      seg_store;
+  logic signed [        5:0] range_log_s;
+  logic signed [        5:0] elem_log;
+  logic        [SHIFT_W-1:0] index_shift;  // index register bytes, log2
 
   assign seg_store = cls.store && cls.shape == SHAPE_MEM && nf != 3'd0;
-
-  always_comb begin
-    unique case (nf)
-      3'd1: fields_log = 2'd1;
-      3'd2, 3'd3: fields_log = 2'd2;
-      default: fields_log = 2'd3;
-    endcase
-  end
-
   assign elem_log = 6'(VLENB_LOG) - 6'(eew_of(dst_eew));
-  assign index_log = 6'(VLENB_LOG) - 6'(eew_of(vs2_eew));
-  assign range_fit = 6'(HALF_QUEUE_LOG) - 6'(fields_log) - ((dst_eew > 0) ? 6'sd1 : 6'sd0);
-  assign range_floor = 6'(dst_regs_log) + elem_log - 6'sd3;  // eight micro-ops at most
-
-  always_comb begin
-    range_log_s = range_fit;
-    if (range_log_s > elem_log) range_log_s = elem_log;
-    if (cls.vs2_kind == OPD_GROUP && range_log_s > index_log) range_log_s = index_log;
-    if (range_log_s < range_floor) range_log_s = range_floor;
-  end
+  assign index_shift = SHIFT_W'(VLENB_LOG) - SHIFT_W'(eew_of(vs2_eew));
+  assign range_log_s = segment_range_log(
+      nf, eew_of(dst_eew), eew_of(vs2_eew), cls.vs2_kind == OPD_GROUP, dst_regs_log
+  );
 
   // MICRO-OP TEMPLATE
   logic [VL_W-1:0] whole_evl;
@@ -377,7 +353,7 @@ module kok_decoder
       if (cls.vs2_kind == OPD_GROUP) begin
         dec.src1_step = STEP_FIXED;
         dec.src1_by_elem = 1'b1;
-        dec.index_shift = SHIFT_W'(index_log);
+        dec.index_shift = index_shift;
       end
     end
     dec.elem_shift = SHIFT_W'(VLENB_LOG) - SHIFT_W'(eew_of(step_eew));

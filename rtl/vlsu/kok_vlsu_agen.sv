@@ -294,10 +294,6 @@ module kok_vlsu_agen
   logic signed [                 3:0] m_emul_log;
   logic        [MAX_FIELDS-1:0][PREG_W-1:0] m_field_pregs;
   logic signed [                 5:0] m_range_log;
-  logic signed [                 5:0] m_elem_log;
-  logic signed [                 5:0] m_index_log;
-  logic signed [                 5:0] m_range_floor;
-  logic        [                 1:0] m_fields_log;
   logic        [           SHIFT_W-1:0] m_span_shift;
 
   assign m_segment = m_uop.uop.fields != '0;
@@ -315,23 +311,12 @@ module kok_vlsu_agen
   // A segment store micro-op covers the range of segments that the sequencer
   // fits in half the store address queue. Its size carries the address from
   // one micro-op to the next, so no multiply is needed.
-  localparam int unsigned HALF_QUEUE_LOG = $clog2(STORE_QUEUE / 2);
   localparam int unsigned VLENB_LOG = $clog2(VLENB);
 
   always_comb begin
-    unique case (m_uop.uop.fields)
-      3'd1: m_fields_log = 2'd1;
-      3'd2, 3'd3: m_fields_log = 2'd2;
-      default: m_fields_log = 2'd3;
-    endcase
-    // The bounds are signed, because the floor is negative for small groups.
-    m_elem_log = 6'(VLENB_LOG) - 6'(m_uop.uop.dst_eew);
-    m_index_log = 6'(VLENB_LOG) - 6'(m_uop.uop.src_eew);
-    m_range_floor = 6'(m_emul_log) + m_elem_log - 6'sd3;
-    m_range_log = 6'(HALF_QUEUE_LOG) - 6'(m_fields_log) - ((m_uop.uop.dst_eew != SEW_8) ? 6'sd1 : 6'sd0);
-    if (m_range_log > m_elem_log) m_range_log = m_elem_log;
-    if (m_uop.uop.mop[0] && m_range_log > m_index_log) m_range_log = m_index_log;
-    if (m_range_log < m_range_floor) m_range_log = m_range_floor;
+    m_range_log = segment_range_log(
+        m_uop.uop.fields, m_uop.uop.dst_eew, m_uop.uop.src_eew, m_uop.uop.mop[0], 2'(m_emul_log)
+    );
     m_span_shift = m_seg_store ? SHIFT_W'(m_range_log) : SHIFT_W'(VLENB_LOG) - SHIFT_W'(m_uop.uop.dst_eew);
   end
 
