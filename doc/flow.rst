@@ -171,7 +171,11 @@ with nothing else running, in 27 min 14 s: ``lint test elab`` 10 min 4 s for
 the large build and 4 min 17 s for the small build, the mutants 10 min 50 s
 (28 killed, two waived) and ``make formal`` 2 min 3 s (nine checks). The
 large build passed 39,562 checks and the small build 39,561, with 11 and 12
-known failures. We did not time this code on two cores.
+known failures. We did not time this code on two cores. After that run,
+the segment-store range rule of the decoder and the address generator was
+moved into one package function. That change was checked by ``make lint``
+on both builds, ``make elab BUILD=small`` and the sequencer, load-store unit
+and segment tests of both builds, not by a second whole run.
 
 Lint
 ----
