@@ -71,11 +71,11 @@ Interfaces between units
    * - ``kok_rob_alloc_if``
      - rename
      - reorder buffer
-     - Renamed micro-ops and the allocated entry
+     - Renamed micro-ops, the tail entry and returned credits
    * - ``kok_issue_in_if``
      - rename
      - issue
-     - Renamed micro-ops, with per-queue ready
+     - Renamed micro-ops, and returned credits per queue
    * - ``kok_commit_if``
      - reorder buffer
      - rename
@@ -113,7 +113,7 @@ Interfaces between units
      - lanes, cross-lane unit
      - Pipe commands and bank slots
 
-A receiver's ready never depends on the valid of the same interface. ``kok_vrf_if`` and ``kok_lbuf_if`` responses carry no ready, because the requester reserves room before it asks.
+A receiver's ready never depends on the valid of the same interface. ``kok_vrf_if`` and ``kok_lbuf_if`` responses carry no ready, because the requester reserves room before it asks. ``kok_rob_alloc_if`` and ``kok_issue_in_if`` carry no ready either, because rename holds a credit for every free entry (see Registered boundaries around rename).
 
 Timing at unit boundaries
 =========================
@@ -172,6 +172,45 @@ Most signals between units leave a flop, or one short level of logic after one (
      - cross-lane unit to issue, lanes
      - read from the RTL
      - The busy bits are decoded from the engines' records, and the write data is picked among the engines by a registered engine number
+
+Registered boundaries around rename
+===================================
+
+Three paths used to cross three units in one cycle: the ready signals of the reorder buffer and the issue queues through rename's accept into the reorder buffer, the issue unit and the sequencer, the cross-lane unit's busy bits through the issue unit's busy OR into rename's free list, and the cross-lane unit's write request through the issue unit's slot check back into the cross-lane unit. We cut each of them with a register on the unit boundary. The cost is one cycle from the sequencer to the reorder buffer and issue queues, one cycle on every register release, and two cycles before a freed queue or buffer entry is refilled.
+
+Rename output register and credits
+----------------------------------
+
+Rename writes every renamed micro-op into an output register. ``rob_alloc.valid``, ``issue_in.valid`` and the renamed micro-op leave that register, and the reorder buffer and the issue unit take it in the next cycle without a ready. Room is guaranteed by credits that rename keeps itself:
+
+- one counter for the reorder buffer (32 at reset) and one per issue queue (arithmetic 8, multiply 8, cross-lane 4, memory 8 at reset),
+- a micro-op is accepted only when the reorder buffer counter and, unless it is a trap carrier, its queue's counter are above zero, and the accept takes one from each,
+- the reorder buffer returns ``rob_alloc.credit``, the number of entries it freed in the previous cycle, from a register: its commits (zero to two), or in the squash cycle every entry it held,
+- the issue unit returns ``issue_in.credit``, per queue, the number of entries that left the queue in the previous cycle, from a register: a select or pop, or the entries a squash drops,
+- a returned count is added to the counter in the cycle it arrives, and can be used from the next cycle.
+
+``uop_in.ready`` is now formed from rename's own registers (credits, free list, checkpoints, the restore cycle), ``ctrl.squash`` and ``ctrl.init_done``, which leave flops in the reorder buffer and the issue unit, and fields of the sequencer's output register. No ready of the reorder buffer or the issue unit reaches it. The reorder buffer index of a micro-op is the buffer's tail pointer plus one if the output register holds a micro-op that the buffer has not yet taken.
+
+A freed entry is seen by rename one cycle after it is freed and can be filled by a micro-op accepted in the cycle after that, which reaches the unit one cycle later again. The loop from an accept to the reuse of its credit is four cycles, so the four-entry cross-lane queue still takes one micro-op per cycle. When a queue or the reorder buffer is full, the two entries freed last stand empty for two more cycles than before.
+
+Registered busy bits
+--------------------
+
+The cross-lane unit drives ``lanes.xlu_busy`` from a register loaded from the next state of its engine records, which gives the same value in every cycle as the decode of the records did. The issue unit registers ``preg.issue_busy``, so rename sees each busy bit one cycle late, both as it rises and as it falls. A late fall only delays a release by one cycle. A late rise is safe because a register is read only by micro-ops that entered the issue unit before the release of that register reached the draining set. A micro-op accepted by rename in cycle *a* enters its queue in *a* + 1 and is counted in the issue unit's busy OR from *a* + 2, which rename sees from *a* + 3. It enters the reorder buffer in *a* + 1, commits in *a* + 2 at the earliest, and the release it triggers is draining from *a* + 3. The reorder buffer's ``status_busy`` also sees the registered bits and the output register of rename.
+
+Registered write grant and squash
+---------------------------------
+
+The issue unit drives ``lanes.xlu_wr_grant`` from a register. A request is checked against the slot table as before and the slots are reserved in the cycle of the check, the cross-lane unit sees the grant one cycle later and drops its request then, and the issue unit grants nothing in the cycle after a grant, in which the old request is still raised. The write still reaches the lanes two cycles after the check. The engines' next result is posted only after the last beat of the current write, so the later grant costs no cycle. Note that the grant never depended on ``ctrl.squash``. The path ran from the cross-lane unit's request registers through the slot check back into the cross-lane unit.
+
+``ctrl.squash`` leaves its own flop in the reorder buffer, set when the faulting instruction's last micro-op commits, rather than a decode of the trap state. Every unit that reads it feeds it into registers after at most one gate, so no path carries the squash across a second unit.
+
+Squash, full queues and reset
+-----------------------------
+
+- Squash. Rename accepts nothing in the squash cycle *S* and in the restore cycle *S* + 1, and accepts again from *S* + 2, so the reorder buffer takes new micro-ops from *S* + 3 as before. A micro-op in the output register in cycle *S* is dropped by the reorder buffer and by its queue, and rename adds its credits back itself. The reorder buffer returns every entry it held in *S* + 1. The issue queues return the entries that the squash dropped in *S* + 1, and keep committed entries and their credits. A return that arrives in *S* for entries freed in *S* - 1 is counted normally.
+- Full queue. A counter at zero holds the micro-op in the sequencer's output register, whatever the queue does in that cycle. The issue unit asserts that a micro-op always finds room in its queue, and the reorder buffer that it never allocates past 32 entries.
+- Reset. Every counter is set to its queue depth and the output register and the return registers are cleared in the same cycle as the queues and the reorder buffer are emptied, so no return from before the reset is counted after it.
 
 RAM macros
 ==========

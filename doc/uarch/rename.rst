@@ -2,9 +2,10 @@ Rename
 ======
 
 ``kok_rename`` renames one micro-op per cycle. A micro-op from the sequencer is
-looked up in the map, given a free physical register, and sent in the same cycle
-to the reorder buffer and, unless it is a trap carrier, to its issue queue. All
-state is in flops except the map checkpoints, which sit in a ``kok_ram_1r1w``.
+looked up in the map, given a free physical register, and written into the
+output register, from which the reorder buffer and, unless it is a trap
+carrier, its issue queue take it in the next cycle. All state is in flops
+except the map checkpoints, which sit in a ``kok_ram_1r1w``.
 
 Structures
 ----------
@@ -43,11 +44,33 @@ registers 32 to ``PHYS_REGS`` - 1 are free. No checkpoint is in use.
 Renaming
 --------
 
-A micro-op is accepted when the reorder buffer has room, its issue queue is
-ready, a register is free (if it has a destination) and, for the first micro-op
-of a memory instruction, a checkpoint is free. ``uop_in.ready`` depends on the
-payload but not on ``uop_in.valid``. Rename accepts nothing during reset, before
+A micro-op is accepted when the reorder buffer credit and, unless it is a trap
+carrier, the credit of its issue queue are above zero, a register is free (if it
+has a destination) and, for the first micro-op of a memory instruction, a
+checkpoint is free. ``uop_in.ready`` depends on the payload but not on
+``uop_in.valid``. Rename accepts nothing during reset, before
 ``ctrl.init_done``, in the squash cycle, and in the cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Credit
+     - At reset
+     - Taken
+     - Returned
+   * - reorder buffer
+     - 32
+     - one per accepted micro-op
+     - ``rob_alloc.credit``, entries freed by commit or squash one cycle earlier
+   * - issue queue *q*
+     - queue depth (8, 8, 4, 8)
+     - one per accepted micro-op of queue *q*
+     - ``issue_in.credit[q]``, entries that left the queue one cycle earlier
+
+A micro-op that is in the output register in the squash cycle is dropped by
+the reorder buffer and the issue unit, and rename returns its credits to its
+own counters. The reorder buffer index of a micro-op is ``rob_alloc.rob_idx``,
+the buffer's tail, plus one while the output register holds a micro-op.
 
 The lowest free register is picked by a priority encoder on the free list. The
 outputs are formed as follows:
@@ -83,10 +106,14 @@ allocated from the next cycle. The busy bits cover queued and executing readers,
 the producer's write, load-store pins and squashed micro-ops that are still
 draining. A freed register therefore cannot be read or written late.
 
-Both busy vectors are registered in their units and are set from the cycle after
-a reader is accepted. A reader is always accepted at least one cycle before the
-register it reads can be released, because the reorder buffer commits nothing of
-an instruction before its last micro-op has been renamed.
+Both busy vectors leave registers in their units. ``preg.issue_busy`` is a
+register loaded from the issue unit's busy OR, so it shows a reader from two
+cycles after the reader enters the issue unit, which is three cycles after
+rename accepts it. The release of a register the reader names reaches the
+draining set no earlier than that, because the reorder buffer takes the reader
+one cycle after rename, commits it at the earliest one cycle later, and commits
+nothing of an instruction before its last micro-op has been renamed. A busy
+bit also falls a cycle late, which delays the release by one cycle.
 
 Checkpoints and restore
 -----------------------
@@ -140,12 +167,12 @@ Timing
 ------
 
 The rename stage is a single cycle from the sequencer's registered micro-op to
-the reorder buffer and issue queue entries. The longest paths are the 32:1 map
-reads of the five operands and the ready term, which combines the reorder
-buffer's registered count, the registered queue readiness, and OR reductions of
-the free list and checkpoint busy bits. The free-register pick works on the
-registered free list and runs in parallel with the map reads. These paths have
-not been through synthesis or timing analysis yet.
+the output register. The longest paths are the 32:1 map reads of the five
+operands and the ready term, which combines the credit counters, and OR
+reductions of the free list and checkpoint busy bits, all of them rename's own
+registers. The free-register pick works on the registered free list and runs in
+parallel with the map reads. Returned credits and busy bits arrive from
+registers in the neighbouring units and go into rename's registers only.
 
 Assertions
 ----------

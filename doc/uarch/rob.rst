@@ -2,9 +2,16 @@ Reorder buffer
 ==============
 
 ``kok_rob`` holds 32 micro-ops in program order. It takes one micro-op per cycle
-from rename, commits up to two per cycle from the head, sends one response per
-instruction to the core, and runs the trap sequence. Entry state and the fault
-record are flops. Scalar results sit in a 32-word ``kok_ram_1r1w``.
+from rename's output register, commits up to two per cycle from the head, sends
+one response per instruction to the core, and runs the trap sequence. Entry
+state and the fault record are flops. Scalar results sit in a 32-word
+``kok_ram_1r1w``.
+
+The buffer has no ready toward rename. Rename holds a credit per free entry and
+the buffer returns, on ``rob_alloc.credit`` from a register, the number of
+entries it freed in the previous cycle: the micro-ops it committed, or in the
+squash cycle every entry it held. A micro-op offered in the squash cycle is
+dropped.
 
 Entries
 -------
@@ -123,7 +130,7 @@ sequence number, checkpoint, cause, ``vstart`` and ``tval``.
      - only micro-ops of the faulting instruction commit
    * - ``ST_SQUASH``
      - 1
-     - ``ctrl.squash`` and ``commit.restore`` for one cycle, buffer emptied
+     - ``ctrl.squash`` and ``commit.restore`` for one cycle from a register of their own, buffer emptied
    * - ``ST_REPORT``
      - 1
      - trap response pushed when the queue has room
