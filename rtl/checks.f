@@ -8,3 +8,4 @@ rtl/check/kok_fifo_check.sv
 -f rtl/xlu/checks.f
 -f rtl/vlsu/checks.f
 -f rtl/lbuf/checks.f
+-f rtl/top/checks.f

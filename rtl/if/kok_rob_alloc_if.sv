@@ -3,12 +3,12 @@ interface kok_rob_alloc_if;
 
   import kok_pkg::*;
 
-  logic                 valid;
-  logic                 ready;    // never depends on valid
-  logic [ROB_IDX_W-1:0] rob_idx;  // entry the next micro-op takes
-  ruop_t                ruop;
+  logic                     valid;  // always finds room, rename holds a credit
+  logic  [   ROB_IDX_W-1:0] rob_idx;  // tail entry
+  logic  [ROB_CREDIT_W-1:0] credit;  // entries freed last cycle
+  ruop_t                    ruop;
 
-  modport rename(output valid, output ruop, input ready, input rob_idx);
-  modport rob(input valid, input ruop, output ready, output rob_idx);
+  modport rename(output valid, output ruop, input rob_idx, input credit);
+  modport rob(input valid, input ruop, output rob_idx, output credit);
 
 endinterface

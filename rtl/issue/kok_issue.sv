@@ -3,10 +3,10 @@ module kok_issue
   import kok_pkg::*;
   import kok_exec_pkg::*;
 #(
-    parameter int unsigned ARITH_DEPTH = 8,
-    parameter int unsigned MUL_DEPTH   = 8,
-    parameter int unsigned XLU_DEPTH   = 4,
-    parameter int unsigned MEM_DEPTH   = 8
+    parameter int unsigned ARITH_DEPTH = ARITH_QUEUE_DEPTH,
+    parameter int unsigned MUL_DEPTH   = MUL_QUEUE_DEPTH,
+    parameter int unsigned XLU_DEPTH   = XLU_QUEUE_DEPTH,
+    parameter int unsigned MEM_DEPTH   = MEM_QUEUE_DEPTH
 ) (
     input logic clk,
     input logic rst,
@@ -59,24 +59,32 @@ module kok_issue
   assign ctrl.init_done   = init_done;
 
   // ENQUEUE
+  // Rename sends a micro-op only with a credit of its queue, so there is
+  // always room. One sent in the squash cycle is dropped, and rename takes
+  // its credit back itself.
   queue_e in_queue;
   logic [QUEUES-1:0] queue_space;
   logic [QUEUES-1:0] push;
   logic in_accept;
+  logic [QUEUE_CREDIT_W-1:0] leaving[QUEUES];
 
   assign in_queue = unit_queue(issue_in.ruop.uop.unit);
 
-  // A micro-op presented during a squash is refused rather than dropped, so
-  // the handshake never shows a transfer that did not happen.
-  assign issue_in.queue_ready = (init_done && !ctrl.squash) ? queue_space : '0;
-
   always_comb begin
     push = '0;
-    push[in_queue] = issue_in.valid && issue_in.queue_ready[in_queue]
-        && issue_in.ruop.uop.unit != UNIT_NONE;
+    push[in_queue] = issue_in.valid && !ctrl.squash && issue_in.ruop.uop.unit != UNIT_NONE;
   end
 
   assign in_accept = |push;
+
+  // CREDIT RETURN
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      issue_in.credit <= '0;
+    end else begin
+      for (int unsigned q = 0; q < QUEUES; q++) issue_in.credit[q] <= leaving[q];
+    end
+  end
 
 
   // CROSS-LANE STREAM STATE
@@ -222,6 +230,7 @@ module kok_issue
       .sel_pipe      (arith_sel_pipe),
       .sel_slots     (arith_sel_slots),
       .pregs         (arith_pregs),
+      .leaving       (leaving[QUEUE_ARITH]),
       .starving      (arith_starving)
   );
 
@@ -253,6 +262,7 @@ module kok_issue
       .head_valid    (xlu_head_valid),
       .head_ruop     (xlu_head),
       .pop           (xlu_sel),
+      .leaving       (leaving[QUEUE_XLU]),
       .pregs         (xlu_pregs)
   );
 
@@ -273,6 +283,7 @@ module kok_issue
       .head_valid    (mem_uop.valid),
       .head_ruop     (mem_uop.ruop),
       .pop           (mem_pop),
+      .leaving       (leaving[QUEUE_MEM]),
       .pregs         (mem_pregs)
   );
 
@@ -322,7 +333,7 @@ module kok_issue
       else if (net_go && stream_end) stream_active <= 1'b0;
       if (!stream_active || net_go) stream_wait <= '0;
       else if (stream_wait != STARVE_W'(STARVE_LIMIT)) stream_wait <= stream_wait + 1'b1;
-      if (!lanes.xlu_wr_request || net_wr_go) net_wr_wait <= '0;
+      if (!lanes.xlu_wr_request || net_wr_go || net_wr_stage[0]) net_wr_wait <= '0;
       else if (net_wr_wait != STARVE_W'(STARVE_LIMIT)) net_wr_wait <= net_wr_wait + 1'b1;
     end
   end
@@ -354,9 +365,11 @@ module kok_issue
     return add_write(result, OFF_NET_WRITE + 1, dst, 1'b1);
   endfunction
 
-  assign net_wr_go = lanes.xlu_wr_request && init_done
+  // The grant leaves a register, so the request is still raised in the
+  // cycle after a grant and is not granted again there.
+  assign net_wr_go = lanes.xlu_wr_request && init_done && !net_wr_stage[0]
       && slots_fit(slots_used, net_write_slots(lanes.xlu_wr_preg));
-  assign lanes.xlu_wr_grant = net_wr_go;
+  assign lanes.xlu_wr_grant = net_wr_stage[0];
 
   always_comb begin
     net_want = '0;
@@ -406,6 +419,7 @@ module kok_issue
       .push          (push[QUEUE_MUL]),
       .push_ruop     (issue_in.ruop),
       .push_ready    (queue_space[QUEUE_MUL]),
+      .leaving       (leaving[QUEUE_MUL]),
       .select_enable (select_enable && !stream_hold),
       .preg_ready    (preg_ready),
       .slots_used    (slots_with_net),
@@ -752,16 +766,26 @@ module kok_issue
   assign vrf.rd_data = lane_rd_data;
 
   // BUSY REGISTERS
+  // Rename sees the OR one cycle late. A reader shows from two cycles after
+  // its push, before any release of its registers can reach rename's
+  // draining set.
+  logic [PHYS_REGS-1:0] busy_now;
+
   always_comb begin
-    preg.issue_busy = arith_pregs | mul_pregs | xlu_pregs | mem_pregs;
-    if (dist_valid) preg.issue_busy |= ruop_pregs(dist_ruop);
-    if (early_valid) preg.issue_busy |= ruop_pregs(early_hold);
-    if (mask_hold_valid) preg.issue_busy |= ruop_pregs(mask_hold);
-    if (stream_active || net_dist_valid) preg.issue_busy |= ruop_pregs(stream_ruop);
-    if (net_cmd.valid) preg.issue_busy |= preg_bit(1'b1, net_cmd.preg);
-    preg.issue_busy |= lanes.xlu_busy;
-    for (int unsigned s = 0; s < FLIGHT_STAGES; s++) preg.issue_busy |= flight[s].pregs;
-    preg.issue_busy |= load_done_pregs;
+    busy_now = arith_pregs | mul_pregs | xlu_pregs | mem_pregs;
+    if (dist_valid) busy_now |= ruop_pregs(dist_ruop);
+    if (early_valid) busy_now |= ruop_pregs(early_hold);
+    if (mask_hold_valid) busy_now |= ruop_pregs(mask_hold);
+    if (stream_active || net_dist_valid) busy_now |= ruop_pregs(stream_ruop);
+    if (net_cmd.valid) busy_now |= preg_bit(1'b1, net_cmd.preg);
+    busy_now |= lanes.xlu_busy;
+    for (int unsigned s = 0; s < FLIGHT_STAGES; s++) busy_now |= flight[s].pregs;
+    busy_now |= load_done_pregs;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) preg.issue_busy <= '0;
+    else preg.issue_busy <= busy_now;
   end
 
 endmodule

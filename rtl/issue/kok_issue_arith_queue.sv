@@ -34,6 +34,7 @@ module kok_issue_arith_queue
     output bank_slots_t sel_slots,
 
     output logic [PHYS_REGS-1:0] pregs,
+    output logic [QUEUE_CREDIT_W-1:0] leaving,  // picked or dropped this cycle
     output logic                 starving  // only the oldest may go, other heads hold off
 );
 
@@ -151,6 +152,9 @@ module kok_issue_arith_queue
           committed_now(entries[i].rob_idx, commit_valid, commit_rob_idx);
     end
   end
+
+  assign leaving = squash ? QUEUE_CREDIT_W'($countones(valid & (~committing | pick)))
+      : QUEUE_CREDIT_W'(|pick);
 
   // FLAGS AND AGES
   always_ff @(posedge clk) begin

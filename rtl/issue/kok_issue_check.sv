@@ -39,7 +39,8 @@ module kok_issue_check
     input ruop_t                   mem_entries  [  MEM_DEPTH],
 
     // ports
-    input logic  [QUEUES-1:0] queue_ready,
+    input logic  [QUEUES-1:0] push,
+    input logic  [QUEUES-1:0] queue_space,
     input logic               mem_valid_out,
     input logic               mem_ready,
     input ruop_t              mem_ruop,
@@ -139,7 +140,11 @@ module kok_issue_check
   // PORTS
   a_closed_before_init :
   assert property (@(posedge clk) disable iff (rst)
-      !init_done |-> queue_ready == '0 && !rd_ready && !wr_ready);
+      !init_done |-> push == '0 && !rd_ready && !wr_ready);
+
+  // Rename holds a credit for every micro-op it sends.
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (rst) (push & ~queue_space) == '0);
 
   a_mem_uop_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -213,12 +218,13 @@ bind kok_issue kok_issue_check #(
     .net_preg        (net_cmd.preg),
     .preg_ready      (preg_ready),
     .written         (written),
-    .issue_busy      (preg.issue_busy),
+    .issue_busy      (busy_now),
     .arith_valid     (u_arith_queue.valid),
     .arith_entries   (u_arith_queue.entries),
     .mem_valid       (u_mem_queue.valid),
     .mem_entries     (u_mem_queue.entries),
-    .queue_ready     (issue_in.queue_ready),
+    .push            (push),
+    .queue_space     (queue_space),
     .mem_valid_out   (mem_uop.valid),
     .mem_ready       (mem_uop.ready),
     .mem_ruop        (mem_uop.ruop),

@@ -21,6 +21,8 @@ module kok_issue_fifo
     output ruop_t head_ruop,
     input  logic  pop,
 
+    output logic [QUEUE_CREDIT_W-1:0] leaving,  // popped or dropped this cycle
+
     output logic [PHYS_REGS-1:0] pregs
 );
 
@@ -59,6 +61,9 @@ module kok_issue_fifo
       keep_count += COUNT_W'(keep[i]);
     end
   end
+
+  // A squash drops every entry it does not keep, the popped head included.
+  assign leaving = squash ? QUEUE_CREDIT_W'($countones(valid & ~keep)) : QUEUE_CREDIT_W'(pop);
 
   // POINTERS AND FLAGS
   always_ff @(posedge clk) begin

@@ -15,6 +15,8 @@ module kok_issue_mul
     input  ruop_t push_ruop,
     output logic  push_ready,
 
+    output logic [QUEUE_CREDIT_W-1:0] leaving,  // popped or dropped this cycle
+
     // select, after the cross-lane head and ahead of the arithmetic pick
     input  logic                        select_enable,
     input  logic        [PHYS_REGS-1:0] preg_ready,
@@ -86,6 +88,7 @@ module kok_issue_mul
       .head_valid    (head_valid),
       .head_ruop     (head),
       .pop           (pop),
+      .leaving       (leaving),
       .pregs         (queue_pregs)
   );
 

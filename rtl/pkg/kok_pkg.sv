@@ -172,6 +172,12 @@ package kok_pkg;
   } queue_e;
 
   localparam int unsigned QUEUES = 4;
+  localparam int unsigned ARITH_QUEUE_DEPTH = 8;
+  localparam int unsigned MUL_QUEUE_DEPTH = 8;
+  localparam int unsigned XLU_QUEUE_DEPTH = 4;
+  localparam int unsigned MEM_QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_CREDIT_W = 4;  // holds the deepest queue
+  localparam int unsigned ROB_CREDIT_W = $clog2(ROB_ENTRIES + 1);
 
   typedef enum logic [6:0] {
     // integer pipes
@@ -352,6 +358,15 @@ package kok_pkg;
   // HELPERS
   function automatic int unsigned sew_bytes(sew_e sew);
     return 1 << sew;
+  endfunction
+
+  function automatic int unsigned queue_depth(queue_e queue);
+    unique case (queue)
+      QUEUE_MUL: return MUL_QUEUE_DEPTH;
+      QUEUE_XLU: return XLU_QUEUE_DEPTH;
+      QUEUE_MEM: return MEM_QUEUE_DEPTH;
+      default:   return ARITH_QUEUE_DEPTH;
+    endcase
   endfunction
 
   function automatic queue_e unit_queue(unit_e unit);

@@ -43,6 +43,17 @@ module kok_rename
   logic [MAP_W-1:0] ckpt_write_data;
   logic [MAP_W-1:0] ckpt_read_data;
 
+  // CREDITS AND OUTPUT REGISTER
+  logic [ROB_CREDIT_W-1:0] rob_credit;
+  logic [QUEUE_CREDIT_W-1:0] queue_credit[QUEUES];
+  logic out_valid;
+  ruop_t out_ruop;
+  queue_e out_queue;
+  logic out_issued;  // bound for an issue queue
+  queue_e uop_queue;
+  logic uop_issued;
+  logic out_dropped;
+
   // RENAME STAGE SIGNALS
   uop_t uop;
   logic mem_uop;
@@ -86,13 +97,15 @@ module kok_rename
   assign ckpt_available = !(&ckpt_busy);
 
   // ACCEPT
-  assign queue_ok = (uop.unit == UNIT_NONE) || issue_in.queue_ready[unit_queue(uop.unit)];
+  assign uop_queue = unit_queue(uop.unit);
+  assign uop_issued = (uop.unit != UNIT_NONE);
+  assign queue_ok = !uop_issued || (queue_credit[uop_queue] != '0);
 
   assign rename_ready = !rst
       && ctrl.init_done
       && !ctrl.squash
       && !restoring
-      && rob_alloc.ready
+      && (rob_credit != '0)
       && queue_ok
       && (!uop.dst_valid || preg_available)
       && (!ckpt_needed || ckpt_available);
@@ -105,30 +118,73 @@ module kok_rename
 
   // RENAMED MICRO-OP
   // Sources read the map as it stood before the instruction, because
-  // destination writes are held back until the last micro-op.
+  // destination writes are held back until the last micro-op. The reorder
+  // buffer's tail does not yet count a micro-op in the output register.
   always_comb begin
-    ruop               = '0;
-    ruop.uop           = uop;
-    ruop.pdst          = uop.dst_valid ? preg_pick : '0;
-    ruop.psrc1         = map_table[uop.src1];
-    ruop.psrc2         = map_table[uop.src2];
-    ruop.psrc3         = map_table[uop.src3];
-    ruop.pold          = chain_active ? chain_preg : map_table[uop.dst];
-    ruop.pmask         = map_table[0];
+    ruop       = '0;
+    ruop.uop   = uop;
+    ruop.pdst  = uop.dst_valid ? preg_pick : '0;
+    ruop.psrc1 = map_table[uop.src1];
+    ruop.psrc2 = map_table[uop.src2];
+    ruop.psrc3 = map_table[uop.src3];
+    ruop.pold  = chain_active ? chain_preg : map_table[uop.dst];
+    ruop.pmask = map_table[0];
     for (int k = 0; k < MAX_UOPS; k++) begin
       ruop.pgroup_valid[k] = uop.group_valid && (UOP_IDX_W + 1)'(k) < uop.group_count;
-      ruop.pgroup[k]       = map_table[AREG_W'(uop.group_base + AREG_W'(k))];
+      ruop.pgroup[k]       = map_table[AREG_W'(uop.group_base+AREG_W'(k))];
     end
     ruop.release_valid = uop.dst_valid;
     ruop.prelease      = ruop.pold;
-    ruop.rob_idx       = rob_alloc.rob_idx;
+    ruop.rob_idx       = rob_alloc.rob_idx + ROB_IDX_W'(out_valid);
     ruop.ckpt          = mem_uop ? ckpt_id : '0;
   end
 
-  assign rob_alloc.valid = fire;
-  assign rob_alloc.ruop  = ruop;
-  assign issue_in.valid  = fire && (uop.unit != UNIT_NONE);
-  assign issue_in.ruop   = ruop;
+  // OUTPUT REGISTER
+  always_ff @(posedge clk) begin
+    if (rst) out_valid <= 1'b0;
+    else out_valid <= fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) out_ruop <= ruop;
+  end
+
+  assign out_queue = unit_queue(out_ruop.uop.unit);
+  assign out_issued = (out_ruop.uop.unit != UNIT_NONE);
+
+  // The valids are held off in the first reset cycle, before the register
+  // has cleared, because the units behind them are in reset.
+  assign rob_alloc.valid = out_valid && !rst;
+  assign rob_alloc.ruop = out_ruop;
+  assign issue_in.valid = out_valid && out_issued && !rst;
+  assign issue_in.ruop = out_ruop;
+
+  // CREDITS
+  // Both units drop a micro-op sent in the squash cycle, so its credits
+  // come back here rather than from them.
+  assign out_dropped = out_valid && ctrl.squash;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rob_credit <= ROB_CREDIT_W'(ROB_ENTRIES);
+    end else begin
+      rob_credit <= rob_credit - ROB_CREDIT_W'(fire) + rob_alloc.credit
+          + ROB_CREDIT_W'(out_dropped);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < QUEUES; q++) begin
+      if (rst) begin
+        queue_credit[q] <= QUEUE_CREDIT_W'(queue_depth(queue_e'(q)));
+      end else begin
+        queue_credit[q] <= queue_credit[q]
+            - QUEUE_CREDIT_W'(fire && uop_issued && uop_queue == queue_e'(q))
+            + issue_in.credit[q]
+            + QUEUE_CREDIT_W'(out_dropped && out_issued && out_queue == queue_e'(q));
+      end
+    end
+  end
 
   // MAP UPDATE
   always_comb begin

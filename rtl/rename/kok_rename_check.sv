@@ -27,12 +27,18 @@ module kok_rename_check
     input logic                                restoring,
     input logic         [ARCH_REGS*PREG_W-1:0] restore_map,
     input logic         [       PHYS_REGS-1:0] allocated_since    [ CHECKPOINTS],
-    input logic         [     CHECKPOINTS-1:0] ckpt_armed
+    input logic         [     CHECKPOINTS-1:0] ckpt_armed,
+    input logic         [    ROB_CREDIT_W-1:0] rob_credit,
+    input logic         [  QUEUE_CREDIT_W-1:0] queue_credit       [      QUEUES],
+    input logic                                fire_issued,
+    input queue_e                              fire_queue
 );
 
   typedef logic [ROB_IDX_W-1:0] idx_t;
 
-  // LIVE MICRO-OPS SEEN AT THE RENAME PORTS
+  // LIVE MICRO-OPS
+  // A micro-op is live from the cycle after rename accepts it, while it
+  // still sits in the output register.
   logic [ROB_ENTRIES-1:0] live;
   logic [ROB_ENTRIES-1:0] live_dst;
   logic [ROB_ENTRIES-1:0] live_release;
@@ -202,6 +208,24 @@ module kok_rename_check
   a_restore_armed :
   assert property (@(posedge clk) disable iff (rst) restore |-> ckpt_armed[restore_ckpt]);
 
+  // CREDITS
+  a_rob_credit_bound :
+  assert property (@(posedge clk) disable iff (rst) rob_credit <= ROB_CREDIT_W'(ROB_ENTRIES));
+
+  a_rob_credit_taken :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> rob_credit != '0);
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    localparam int unsigned DEPTH = queue_depth(queue_e'(q));
+
+    a_queue_credit_bound :
+    assert property (@(posedge clk) disable iff (rst) queue_credit[q] <= QUEUE_CREDIT_W'(DEPTH));
+
+    a_queue_credit_taken :
+    assert property (@(posedge clk) disable iff (rst)
+        alloc_valid && fire_issued && fire_queue == queue_e'(q) |-> queue_credit[q] != '0);
+  end
+
   // SEQUENCER SIDE
   a_chain_not_last :
   assert property (@(posedge clk) disable iff (rst) uop_valid && uop.dst_chain |-> !uop.last);
@@ -223,12 +247,12 @@ bind kok_rename kok_rename_check u_rename_check (
     .uop_valid          (uop_in.valid),
     .uop_ready          (uop_in.ready),
     .uop                (uop_in.uop),
-    .alloc_valid        (rob_alloc.valid),
-    .alloc_idx          (rob_alloc.rob_idx),
-    .alloc_dst_valid    (rob_alloc.ruop.uop.dst_valid),
-    .alloc_pdst         (rob_alloc.ruop.pdst),
-    .alloc_release_valid(rob_alloc.ruop.release_valid),
-    .alloc_prelease     (rob_alloc.ruop.prelease),
+    .alloc_valid        (fire),
+    .alloc_idx          (ruop.rob_idx),
+    .alloc_dst_valid    (ruop.uop.dst_valid),
+    .alloc_pdst         (ruop.pdst),
+    .alloc_release_valid(ruop.release_valid),
+    .alloc_prelease     (ruop.prelease),
     .commit_valid       (commit.valid),
     .commit_slot        (commit.slot),
     .restore            (commit.restore),
@@ -243,5 +267,9 @@ bind kok_rename kok_rename_check u_rename_check (
     .restoring          (restoring),
     .restore_map        (ckpt_read_data),
     .allocated_since    (allocated_since),
-    .ckpt_armed         (ckpt_armed)
+    .ckpt_armed         (ckpt_armed),
+    .rob_credit         (rob_credit),
+    .queue_credit       (queue_credit),
+    .fire_issued        (uop_issued),
+    .fire_queue         (uop_queue)
 );

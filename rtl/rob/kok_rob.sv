@@ -100,7 +100,8 @@ module kok_rob
   logic resp_from_commit;
   resp_t commit_resp;
   logic trim_done;
-  logic squash;
+  logic squash;  // a register of its own, high in ST_SQUASH
+  logic drain_done;
   logic trap_push;
 
   // RESPONSE QUEUE
@@ -132,7 +133,6 @@ module kok_rob
   assign alloc_ruop = alloc.ruop;
   assign head = head_seq[ROB_IDX_W-1:0];
   assign tail = tail_seq[ROB_IDX_W-1:0];
-  assign squash = (state == ST_SQUASH);
 
   // Reports of squashed micro-ops can still arrive for two cycles after the
   // squash, so completions are ignored until they cannot name a new entry.
@@ -147,12 +147,16 @@ module kok_rob
   assign squash_settled = !squash && (squash_shadow == '0);
 
   // ALLOCATION
-  assign alloc.ready = !rst && ctrl.init_done && (count != COUNT_W'(ROB_ENTRIES)) && squash_settled;
+  // Rename sends a micro-op only with a credit, so there is always room.
+  // One sent in the squash cycle is dropped.
+  logic alloc_take;
+
+  assign alloc_take = alloc.valid && !squash;
   assign alloc.rob_idx = tail;
   assign alloc_first_seq = alloc_ruop.uop.first ? tail_seq : open_first_seq;
 
   always_ff @(posedge clk) begin
-    if (alloc.valid && alloc.ready) begin
+    if (alloc_take) begin
       entries[tail].first         <= alloc_ruop.uop.first;
       entries[tail].last          <= alloc_ruop.uop.last;
       entries[tail].mem           <= (alloc_ruop.uop.unit == UNIT_MEM);
@@ -171,14 +175,14 @@ module kok_rob
       open_first_seq <= '0;
     end else if (squash) begin
       open_valid <= 1'b0;
-    end else if (alloc.valid && alloc.ready) begin
+    end else if (alloc_take) begin
       open_valid     <= !alloc_ruop.uop.last;
       open_first_seq <= alloc_first_seq;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc.valid && alloc.ready && alloc_ruop.uop.illegal) begin
+    if (alloc_take && alloc_ruop.uop.illegal) begin
       illegal_vstart <= alloc_ruop.uop.vstart;
       illegal_tval   <= alloc_ruop.uop.scalar;
     end
@@ -192,7 +196,7 @@ module kok_rob
       done  <= '0;
       vxsat <= '0;
     end else begin
-      if (alloc.valid && alloc.ready) begin
+      if (alloc_take) begin
         done[tail]  <= !(alloc_ruop.uop.exec_commit || (alloc_ruop.uop.unit == UNIT_MEM));
         vxsat[tail] <= 1'b0;
       end
@@ -404,18 +408,22 @@ module kok_rob
             state <= ST_WAIT;
           end
         end
-        ST_DRAIN: begin
-          if ((slot_commit[0] && slot_entry[0].last)
-              || (slot_commit[1] && slot_entry[1].last)) begin
-            state <= ST_SQUASH;
-          end
-        end
+        ST_DRAIN:  if (drain_done) state <= ST_SQUASH;
         ST_SQUASH: state <= ST_REPORT;
         ST_REPORT: if (trap_push) state <= ST_WAIT;
         ST_WAIT:   if (trap_taken) state <= ST_RUN;
         default:   state <= ST_RUN;
       endcase
     end
+  end
+
+  assign drain_done = (state == ST_DRAIN)
+      && ((slot_commit[0] && slot_entry[0].last) || (slot_commit[1] && slot_entry[1].last));
+
+  // The squash leaves a flop, because every unit reads it.
+  always_ff @(posedge clk) begin
+    if (rst) squash <= 1'b0;
+    else squash <= drain_done;
   end
 
   assign ctrl.trap_hold = (state != ST_RUN)
@@ -433,9 +441,17 @@ module kok_rob
       count    <= '0;
     end else begin
       head_seq <= head_seq + commit_count;
-      if (alloc.valid && alloc.ready) tail_seq <= tail_seq + 1'b1;
-      count <= count + COUNT_W'(alloc.valid && alloc.ready) - commit_count;
+      if (alloc_take) tail_seq <= tail_seq + 1'b1;
+      count <= count + COUNT_W'(alloc_take) - commit_count;
     end
+  end
+
+  // CREDIT RETURN
+  // Entries freed by commits, or every entry at a squash, are returned to
+  // rename in the next cycle.
+  always_ff @(posedge clk) begin
+    if (rst) alloc.credit <= '0;
+    else alloc.credit <= squash ? ROB_CREDIT_W'(count) : ROB_CREDIT_W'(commit_count);
   end
 
   // SCALAR RESULT STORAGE
@@ -473,7 +489,7 @@ module kok_rob
   // STATUS AND EVENTS
   // Arithmetic responds before it writes, so the busy registers keep the
   // unit busy until every accepted micro-op has read and written them.
-  assign status_busy = (count != '0) || resp_valid || !ctrl.seq_idle || !ctrl.vlsu_idle
+  assign status_busy = (count != '0) || alloc.valid || resp_valid || !ctrl.seq_idle || !ctrl.vlsu_idle
       || (state != ST_RUN) || (|preg.issue_busy) || (|preg.vlsu_busy);
 
   assign events.instructions = {1'b0, resp_pop};

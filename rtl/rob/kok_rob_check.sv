@@ -5,7 +5,7 @@ module kok_rob_check
     input logic                    clk,
     input logic                    rst,
     input logic                    alloc_valid,
-    input logic                    alloc_ready,
+    input logic                    squash_settled,
     input logic [   ROB_IDX_W-1:0] alloc_idx,
     input logic                    alloc_first,
     input logic                    alloc_last,
@@ -39,7 +39,7 @@ module kok_rob_check
   logic [ROB_ENTRIES-1:0] last;
   logic [ROB_ENTRIES-1:0] open;  // instruction still misses its last micro-op
 
-  assign alloc_fire = alloc_valid && alloc_ready;
+  assign alloc_fire = alloc_valid && !squash;
 
   always_comb begin
     commits = 0;
@@ -83,7 +83,12 @@ module kok_rob_check
   assert property (@(posedge clk) disable iff (rst) alloc_fire |-> alloc_idx == tail);
 
   a_no_alloc_when_full :
-  assert property (@(posedge clk) disable iff (rst) occupancy == ROB_ENTRIES |-> !alloc_ready);
+  assert property (@(posedge clk) disable iff (rst) occupancy == ROB_ENTRIES |-> !alloc_valid);
+
+  // Reports of squashed micro-ops are ignored for two cycles after a squash,
+  // so no new entry may be allocated in that window.
+  a_no_alloc_after_squash :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> squash || squash_settled);
 
   // IN-ORDER COMMIT
   a_commit_in_order :
@@ -199,8 +204,8 @@ bind kok_rob kok_rob_check u_rob_check (
     .clk           (clk),
     .rst           (rst),
     .alloc_valid   (alloc.valid),
-    .alloc_ready   (alloc.ready),
-    .alloc_idx     (alloc.rob_idx),
+    .squash_settled(squash_settled),
+    .alloc_idx     (alloc.ruop.rob_idx),
     .alloc_first   (alloc.ruop.uop.first),
     .alloc_last    (alloc.ruop.uop.last),
     .commit_valid  (ctrl.commit_valid),

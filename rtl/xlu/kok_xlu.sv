@@ -359,13 +359,23 @@ module kok_xlu
     end
   end
 
+  // The busy bits are decoded from the next records and registered, so they
+  // equal the decode of the records in every cycle and leave a flop.
+  logic [PHYS_REGS-1:0] busy_next;
+
   always_comb begin
-    cmd.xlu_busy = '0;
+    busy_next = '0;
     for (int unsigned e = 0; e < XLU_ENGINES; e++) begin
       for (int unsigned k = 0; k < RECORDS; k++) begin
-        cmd.xlu_busy |= preg_bit(records[e][k].valid && records[e][k].write, records[e][k].pdst);
+        busy_next |=
+            preg_bit(records_next[e][k].valid && records_next[e][k].write, records_next[e][k].pdst);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) cmd.xlu_busy <= '0;
+    else cmd.xlu_busy <= busy_next;
   end
 
   // Engines are idle in the cycle after this one unless a command is taken

@@ -35,13 +35,18 @@ module kok_xlu_check
   a_grant_requested :
   assert property (@(posedge clk) disable iff (rst) write_grant |-> write_request);
 
+  // The grant leaves a register in the issue unit, one cycle after the slot
+  // check, and the write follows the check by two cycles.
   a_write_follows_grant :
   assert property (@(posedge clk) disable iff (rst)
-      write_grant |-> ##2 (net_wr_valid && !net_wr_beat) ##1 (net_wr_valid && net_wr_beat));
+      write_grant |-> ##1 (net_wr_valid && !net_wr_beat) ##1 (net_wr_valid && net_wr_beat));
 
   a_write_granted :
   assert property (@(posedge clk) disable iff (rst)
-      net_wr_valid && !net_wr_beat |-> $past(write_grant, 2));
+      net_wr_valid && !net_wr_beat |-> $past(write_grant));
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (rst) write_grant |=> !write_grant);
 
   a_write_has_result :
   assert property (@(posedge clk) disable iff (rst)

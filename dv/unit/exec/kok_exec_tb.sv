@@ -1114,6 +1114,7 @@ module kok_exec_tb;
     for (int unsigned a = 0; a < ARCH_REGS; a++) arch_map[a] = PREG_W'(a);
     rob_tail   = 0;
     sent_instr = -1;
+    for (int q = 0; q < QUEUES; q++) front_credit[q] = queue_depth(queue_e'(q));
     mem_q.delete();
     squashed_dst = '0;
     pending_write = '0;
@@ -1164,8 +1165,8 @@ module kok_exec_tb;
     forever begin
       #1;
       if (ctrl.init_done) break;
-      if (vrf.rd_ready || vrf.wr_ready || issue_in.queue_ready != '0) begin
-        error("a port accepts before the register file is zeroed");
+      if (vrf.rd_ready || vrf.wr_ready || issue_in.credit != '0) begin
+        error("a port accepts or returns credit before the register file is zeroed");
       end
       @(negedge clk);
       waited++;
@@ -1335,47 +1336,46 @@ module kok_exec_tb;
   endtask
 
   // FRONT END
-  logic front_hold;
+  // The front end plays rename and sends a micro-op only while it holds a
+  // credit of its queue. Credits come back from the issue unit a cycle after
+  // an entry leaves.
+  int unsigned front_credit[QUEUES];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int q = 0; q < QUEUES; q++) front_credit[q] += int'(issue_in.credit[q]);
+    end
+  end
 
   task automatic drive_front();
-    if (ctrl.squash) begin
-      issue_in.valid = 1'b0;
-      front_hold = 1'b0;
-      return;
-    end
-    if (!front_hold) begin
-      issue_in.valid = 1'b0;
-      if (gen_q.size() != 0 && ($urandom % 100) < front_pct) begin
-        gen_q[0].ruop.rob_idx = ROB_IDX_W'(rob_tail);
-        issue_in.valid = 1'b1;
-        issue_in.ruop = gen_q[0].ruop;
-      end
+    issue_in.valid = 1'b0;
+    if (ctrl.squash) return;
+    if (gen_q.size() != 0 && front_credit[unit_queue(gen_q[0].ruop.uop.unit)] != 0
+        && ($urandom % 100) < front_pct) begin
+      gen_q[0].ruop.rob_idx = ROB_IDX_W'(rob_tail);
+      issue_in.valid = 1'b1;
+      issue_in.ruop = gen_q[0].ruop;
     end
   endtask
 
   task automatic settle_front();
-    front_hold = 1'b0;
-    if (issue_in.valid) begin
-      if (issue_in.queue_ready[unit_queue(issue_in.ruop.uop.unit)]) begin
-        tb_uop_t u = gen_q.pop_front();
-        if (trace) begin
-          $display("TRACE %0d send seq %0d %s sew %0d vl %0d vstart %0d base %0d", cycle, u.seq,
-                   u.ruop.uop.op.name(), u.ruop.uop.sew, u.ruop.uop.vl, u.ruop.uop.vstart,
-                   u.ruop.uop.elem_base);
-          $display(
-              "TRACE   mask %0d old %0d scalar %0d dst p%0d src p%0d p%0d p%0d old p%0d v0 p%0d",
-              u.ruop.uop.mask_valid, u.ruop.uop.old_valid, u.ruop.uop.use_scalar, u.ruop.pdst,
-              u.ruop.psrc1, u.ruop.psrc2, u.ruop.psrc3, u.ruop.pold, u.ruop.pmask);
-        end
-        rob_q.push_back(u);
-        if (u.ruop.uop.dst_valid) pending_write[u.ruop.pdst] = 1'b1;
-        if (u.kind inside {KIND_LOAD, KIND_STORE}) mem_q.push_back(u);
-        rob_tail = (rob_tail + 1) % ROB_ENTRIES;
-        if (u.ruop.uop.last) sent_instr = u.instr;
-      end else begin
-        front_hold = 1'b1;
-      end
+    tb_uop_t u;
+    if (!issue_in.valid) return;
+    u = gen_q.pop_front();
+    front_credit[unit_queue(u.ruop.uop.unit)]--;
+    if (trace) begin
+      $display("TRACE %0d send seq %0d %s sew %0d vl %0d vstart %0d base %0d", cycle, u.seq,
+               u.ruop.uop.op.name(), u.ruop.uop.sew, u.ruop.uop.vl, u.ruop.uop.vstart,
+               u.ruop.uop.elem_base);
+      $display("TRACE   mask %0d old %0d scalar %0d dst p%0d src p%0d p%0d p%0d old p%0d v0 p%0d",
+               u.ruop.uop.mask_valid, u.ruop.uop.old_valid, u.ruop.uop.use_scalar, u.ruop.pdst,
+               u.ruop.psrc1, u.ruop.psrc2, u.ruop.psrc3, u.ruop.pold, u.ruop.pmask);
     end
+    rob_q.push_back(u);
+    if (u.ruop.uop.dst_valid) pending_write[u.ruop.pdst] = 1'b1;
+    if (u.kind inside {KIND_LOAD, KIND_STORE}) mem_q.push_back(u);
+    rob_tail = (rob_tail + 1) % ROB_ENTRIES;
+    if (u.ruop.uop.last) sent_instr = u.instr;
   endtask
 
   // LOAD-STORE SIDE
@@ -1522,7 +1522,7 @@ module kok_exec_tb;
   function automatic logic quiet();
     return gen_q.size() == 0 && rob_q.size() == 0 && lsu_q.size() == 0 && read_q.size() == 0
         && mem_q.size() == 0
-        && !front_hold && !wr_hold && !rd_hold && !probe_active;
+        && !wr_hold && !rd_hold && !probe_active;
   endfunction
 
   // Wait for all work to finish, then read every mapped register.
@@ -1621,7 +1621,7 @@ module kok_exec_tb;
       drive_front();
       drive_lsu();
       #1;
-      if (first_issue == 0 && issue_in.valid && issue_in.queue_ready[QUEUE_ARITH]) begin
+      if (first_issue == 0 && issue_in.valid) begin
         first_issue = cycle;
       end
       for (int unsigned p = 0; p < INT_PIPES; p++) begin
@@ -1805,7 +1805,6 @@ module kok_exec_tb;
     instr_count = 0;
     uop_seq = 0;
     last_vd = 0;
-    front_hold = 1'b0;
     divides = 1'b1;
     spreads = 1'b1;
     probe_pct = 20;

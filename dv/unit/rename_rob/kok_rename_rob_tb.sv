@@ -52,6 +52,11 @@ module kok_rename_rob_tb;
   } work_t;
 
   typedef struct {
+    int uid;
+    longint leave;
+  } slot_t;
+
+  typedef struct {
     int preg;
     int uid;
     longint unpin;  // -1 while waiting for the store to commit
@@ -74,7 +79,11 @@ module kok_rename_rob_tb;
   int issue_delay_max;
   int vlsu_delay_max;
   int resp_ready_percent;
-  int queue_ready_percent;
+  int queue_hold_max;
+  bit queue_freeze;  // hold one queue full for 400 cycles in every 1,000
+  bit start_in_hold;  // start instructions before a squash, as queued dispatches do
+  bit hold_squashed;
+  bit force_start;
   int gap_percent;
   int reorder_percent;
   bit slow_phases;  // alternate fast and slow memory every 2,000 cycles
@@ -169,6 +178,15 @@ module kok_rename_rob_tb;
   int vlsu_count[PHYS_REGS];
   logic [PHYS_REGS-1:0] busy_seen;
   logic [PHYS_REGS-1:0] free_seen;
+  logic [PHYS_REGS-1:0] issue_busy_late;  // the issue unit registers its busy OR
+  logic [PHYS_REGS-1:0] held_now;  // named by a micro-op in issue or the load-store unit
+  logic [PHYS_REGS-1:0] held_before;
+
+  // ISSUE QUEUE MODEL
+  // An entry leaves its queue at a random time, or when a squash drops it,
+  // and its credit is returned in the next cycle.
+  slot_t queue_slots[QUEUES][$];
+  int renamed_pending[$];  // accepted by rename, not yet at the reorder buffer
 
   // SEQUENCER MODEL
   int next_insn;
@@ -202,6 +220,14 @@ module kok_rename_rob_tb;
   int cover_group_release;
   int cover_load_traps;
   int cover_fof_traps;
+  int cover_queue_full[QUEUES];
+  int cover_squash_queue_return;
+  int cover_squash_rob_return;
+  int cover_squash_in_flight;
+  int cover_reset_in_use;
+  int cover_squash_mem_first;
+  int cover_squash_leave_and_drop;
+  int cover_first_cycle_accept;
 
   // MODEL RESET
   function automatic void model_reset();
@@ -225,6 +251,11 @@ module kok_rename_rob_tb;
     reports.delete();
     arith_queue.delete();
     xlu_queue.delete();
+    for (int q = 0; q < QUEUES; q++) queue_slots[q].delete();
+    renamed_pending.delete();
+    issue_busy_late = '0;
+    held_now = '0;
+    held_before = '0;
     xlu_last_finish = 0;
     mem_last_finish = 0;
     current_insn = -1;
@@ -576,6 +607,71 @@ module kok_rename_rob_tb;
     end
     hold_regs(uid, 1'b0, 1);
     issue_work.push_back(w);
+    queue_push(uid);
+  endfunction
+
+  function automatic bit queue_frozen(int q);
+    return queue_freeze && (cycle % 1000) < 400 && int'((cycle / 1000) % QUEUES) == q;
+  endfunction
+
+  function automatic void queue_push(int uid);
+    slot_t slot;
+    int q = int'(unit_queue(uop_rec[uid].unit));
+    if (queue_slots[q].size() >= int'(queue_depth(queue_e'(q))))
+      fail($sformatf("uop %0d sent to queue %0d, which is full", uid, q));
+    slot.uid = uid;
+    slot.leave = cycle + 1 + rnd(queue_hold_max + 1);
+    queue_slots[q].push_back(slot);
+  endfunction
+
+  // Entries leave at their time unless the queue is frozen, and squashed
+  // entries leave at once. The count is returned in the next cycle.
+  function automatic void drive_queue_credits();
+    for (int q = 0; q < QUEUES; q++) begin
+      slot_t kept[$];
+      int left = 0;
+      int dropped = 0;
+      foreach (queue_slots[q][i]) begin
+        if (uop_squashed[queue_slots[q][i].uid]) dropped++;
+        else if (queue_slots[q][i].leave <= cycle && !queue_frozen(q)) left++;
+        else kept.push_back(queue_slots[q][i]);
+      end
+      if (left != 0 && dropped != 0) cover_squash_leave_and_drop++;
+      left += dropped;
+      queue_slots[q] = kept;
+      issue_in.credit[q] <= QUEUE_CREDIT_W'(left);
+    end
+  endfunction
+
+  // Every credit is with rename, in a queue, in the output register or
+  // on its way back.
+  function automatic void check_credits();
+    int in_flight;
+    int expected;
+    for (int q = 0; q < QUEUES; q++) begin
+      in_flight = (rob_alloc.valid && issue_in.valid
+                   && unit_queue(issue_in.ruop.uop.unit) == queue_e'(q)) ? 1 : 0;
+      expected = int'(queue_depth(queue_e'(q))) - queue_slots[q].size() - int'(issue_in.credit[q])
+          - in_flight;
+      if (int'(u_rename.queue_credit[q]) != expected)
+        fail($sformatf("queue %0d credit %0d, expected %0d", q, u_rename.queue_credit[q], expected));
+      if (u_rename.queue_credit[q] == '0 && uop_if.valid
+          && uop_if.uop.unit != UNIT_NONE && unit_queue(uop_if.uop.unit) == queue_e'(q)) begin
+        cover_queue_full[q]++;
+        if (uop_if.ready) fail($sformatf("rename ready with no credit for queue %0d", q));
+      end
+    end
+    expected = ROB_ENTRIES - int'(u_rob.count) - int'(rob_alloc.credit) - (rob_alloc.valid ? 1 : 0);
+    if (int'(u_rename.rob_credit) != expected)
+      fail($sformatf("reorder buffer credit %0d, expected %0d", u_rename.rob_credit, expected));
+    if (ctrl.squash) begin
+      if (issue_in.credit != '0) cover_squash_queue_return++;
+      if (rob_alloc.credit != '0) cover_squash_rob_return++;
+      if (rob_alloc.valid) cover_squash_in_flight++;
+      if (rob_alloc.valid && rob_alloc.ruop.uop.first && rob_alloc.ruop.uop.unit == UNIT_MEM
+          && rob_alloc.ruop.uop.dst_valid)
+        cover_squash_mem_first++;
+    end
   endfunction
 
   function automatic void vlsu_accept(int uid);
@@ -711,6 +807,7 @@ module kok_rename_rob_tb;
     int arith_kept[$];
     int xlu_kept[$];
     cover_squashes++;
+    hold_squashed = 1'b1;
     if (live_uids.size() > 0 || current_insn >= 0) cover_younger_squashed++;
     if (starved_at_hold && (current_insn >= 0 || u_rename.defer_valid != '0))
       cover_starved_restore++;
@@ -848,6 +945,7 @@ module kok_rename_rob_tb;
       if (free_now[p] && !free_seen[p]) begin
         if (pstate[p] != P_RELEASED) fail($sformatf("p%0d freed but never released", p));
         if (busy_seen[p]) fail($sformatf("p%0d freed while busy", p));
+        if (held_before[p]) fail($sformatf("p%0d freed while a micro-op named it", p));
         pstate[p] = P_FREE;
         if (trace) $display("%0d free p%0d", cycle, p);
       end
@@ -858,12 +956,21 @@ module kok_rename_rob_tb;
     busy_seen = preg.issue_busy | preg.vlsu_busy;
   endfunction
 
+  // Holders in the cycle that ends now, for the free check one cycle on.
+  function automatic void record_holders();
+    held_before = held_now;
+    held_now = '0;
+    for (int p = 0; p < PHYS_REGS; p++) held_now[p] = issue_count[p] != 0 || vlsu_count[p] != 0;
+  endfunction
+
   // SEQUENCER
   function automatic void drive_sequencer();
-    if (current_insn < 0 && !wait_trap && wait_response < 0 && !ctrl.trap_hold
-        && next_insn < insn_target && !chance(
+    if (!ctrl.trap_hold) hold_squashed = 1'b0;
+    if (current_insn < 0 && !wait_trap && wait_response < 0
+        && (!ctrl.trap_hold || (start_in_hold && !hold_squashed && chance(50)))
+        && next_insn < insn_target && (force_start || !chance(
             gap_percent
-        )) begin
+        ))) begin
       script_t spec;
       if (script_pos < script.size()) begin
         spec = script[script_pos];
@@ -958,7 +1065,8 @@ module kok_rename_rob_tb;
       issue_busy[p] = issue_count[p] != 0;
       vlsu_busy[p]  = vlsu_count[p] != 0;
     end
-    preg.issue_busy <= issue_busy;
+    issue_busy_late <= issue_busy;
+    preg.issue_busy <= issue_busy_late;
     preg.vlsu_busy  <= vlsu_busy;
   endfunction
 
@@ -968,7 +1076,7 @@ module kok_rename_rob_tb;
     if (uop_if.valid && uop_if.uop.dst_valid && uop_if.uop.lmul == LMUL_8
         && uop_if.uop.index != 0) begin
       if (free_now == '0) cover_empty_mid++;
-      if ($countones(free_now) == 1 && rob_alloc.valid && uop_if.uop.index != 3'd7)
+      if ($countones(free_now) == 1 && uop_if.ready && uop_if.uop.index != 3'd7)
         cover_one_free++;
     end
     if (resp_valid && !resp_ready) cover_backpressure++;
@@ -994,39 +1102,53 @@ module kok_rename_rob_tb;
 
   // MAIN LOOP
   bit running;
+  logic init_before;
+
+  always @(posedge clk) init_before <= ctrl.init_done;
   longint next_reset;
 
   always @(posedge clk) begin
     if (running && !rst) begin
       cycle++;
-      observe_free();
+      check_credits();
       observe_coverage();
       if (ctrl.trap_hold && !hold_seen) begin
         starved_at_hold = $countones(u_rename.free_regs) <= 1 &&
             (current_insn >= 0 || u_rename.defer_valid != '0);
       end
       hold_seen = ctrl.trap_hold;
-      if (ctrl.squash) observe_squash();
       for (int k = 0; k < COMMIT_WIDTH; k++) begin
         if (ctrl.commit_valid[k]) observe_commit(k);
       end
       if (rob_alloc.valid) begin
         int uid;
-        uid = (current_insn < 0) ? 0 : (insn_first_uid[current_insn] + current_uop) % UOP_RECORDS;
-        if (current_insn < 0 || !uop_if.valid) begin
-          fail("rename accepted a micro-op that was not offered");
+        if (renamed_pending.size() == 0) begin
+          fail("rename sent a micro-op that was not offered");
         end else begin
+          uid = renamed_pending.pop_front();
           uop_ruop[uid] = rob_alloc.ruop;
           uop_renamed[uid] = 1'b1;
           rob_uid[rob_alloc.rob_idx] = uid;
           check_rename(uid, rob_alloc.ruop);
           live_uids.push_back(uid);
           if (issue_in.valid != (uop_rec[uid].unit != UNIT_NONE)) fail("issue valid mismatch");
-          if (issue_in.valid) issue_accept(uid);
+          // A micro-op sent in the squash cycle is dropped by both units.
+          if (issue_in.valid && !ctrl.squash) issue_accept(uid);
+        end
+      end
+      if (ctrl.squash) observe_squash();
+      if (ctrl.init_done && !init_before && uop_if.valid && uop_if.ready)
+        cover_first_cycle_accept++;
+      if (uop_if.valid && uop_if.ready) begin
+        if (current_insn < 0) begin
+          fail("rename accepted a micro-op that was not offered");
+        end else begin
+          renamed_pending.push_back((insn_first_uid[current_insn] + current_uop) % UOP_RECORDS);
           current_uop++;
           if (current_uop == insn_uops[current_insn]) current_insn = -1;
         end
       end
+      observe_free();
       if (resp_valid && resp_ready) observe_response();
       else if (ctrl.trap_taken) fail("trap_taken without a trap response");
       if (live_uids.size() != 0 && !status_busy) fail("status_busy low with micro-ops in flight");
@@ -1034,11 +1156,12 @@ module kok_rename_rob_tb;
         reports_frozen = 1'b0;
       if (slow_phases) vlsu_delay_max = ((cycle / 2000) % 2 == 1) ? 90 : 20;
       advance_execution();
+      drive_queue_credits();
+      record_holders();
       drive_sequencer();
       drive_completions();
       drive_busy();
       resp_ready <= chance(resp_ready_percent);
-      for (int q = 0; q < QUEUES; q++) issue_in.queue_ready[q] <= chance(queue_ready_percent);
       ctrl.seq_idle  <= (current_insn < 0);
       ctrl.vlsu_idle <= (vlsu_work.size() == 0 && pins.size() == 0 && reports.size() == 0);
       if (cycle - last_progress > WATCHDOG_CYCLES) begin
@@ -1070,7 +1193,9 @@ module kok_rename_rob_tb;
     issue_delay_max = 12;
     vlsu_delay_max = 20;
     resp_ready_percent = 70;
-    queue_ready_percent = 85;
+    queue_hold_max = 6;
+    queue_freeze = 1'b0;
+    start_in_hold = 1'b0;
     gap_percent = 20;
     reorder_percent = 30;
     slow_phases = 1'b0;
@@ -1157,6 +1282,29 @@ module kok_rename_rob_tb;
         reset_period = 3000;
         insn_target  = 3000;
       end
+      "full_queue": begin
+        // Memory reports are held until the buffer fills, queue entries
+        // stay long, and one queue at a time holds its entries for 400
+        // cycles, so the buffer and each queue run out of credits.
+        weights = '{30, 10, 10, 20, 0, 20, 10, 0};
+        insn_target = 2500;
+        queue_hold_max = 30;
+        queue_freeze = 1'b1;
+        gap_percent = 0;
+        freeze_step = 0;
+        for (int r = 0; r < 6; r++) add_step(K_STORE, 8, F_NONE, 0, 8 * (r % 4), -1);
+      end
+      "squash_credit": begin
+        // Short queue stays and no gaps, and instructions start while a
+        // fault drains, so squashes meet credit returns and the first
+        // micro-op of a load in rename's output register.
+        weights = '{25, 5, 15, 25, 0, 25, 5, 0};
+        fault_percent = 40;
+        insn_target = 3000;
+        queue_hold_max = 20;
+        gap_percent = 0;
+        start_in_hold = 1'b1;
+      end
       default: begin
         $display("unknown test %s", test_name);
         $finish;
@@ -1185,7 +1333,8 @@ module kok_rename_rob_tb;
     preg.issue_busy <= '0;
     preg.vlsu_busy <= '0;
     resp_ready <= 1'b1;
-    issue_in.queue_ready <= '1;
+    issue_in.credit <= '0;
+    if (u_rename.rob_credit != ROB_CREDIT_W'(ROB_ENTRIES)) cover_reset_in_use++;
     @(posedge clk);
     if (rob_alloc.valid || resp_valid) fail("port active in the first reset cycle");
     repeat (cycles) begin
@@ -1198,13 +1347,26 @@ module kok_rename_rob_tb;
     repeat (2) begin
       @(posedge clk);
       if (rob_alloc.valid || uop_if.ready) fail("micro-op taken before init_done");
+      check_full_credits("after reset");
     end
-    uop_if.valid   <= 1'b0;
+    // The first instruction is offered in the first cycle after init_done.
+    force_start = 1'b1;
+    drive_sequencer();
+    force_start = 1'b0;
     ctrl.init_done <= 1'b1;
     running = 1'b1;
   endtask
 
   // END OF TEST
+  function automatic void check_full_credits(string when);
+    if (u_rename.rob_credit != ROB_CREDIT_W'(ROB_ENTRIES))
+      fail($sformatf("%s: reorder buffer credit %0d", when, u_rename.rob_credit));
+    for (int q = 0; q < QUEUES; q++) begin
+      if (int'(u_rename.queue_credit[q]) != int'(queue_depth(queue_e'(q))))
+        fail($sformatf("%s: queue %0d credit %0d", when, q, u_rename.queue_credit[q]));
+    end
+  endfunction
+
   function automatic void final_checks();
     int free_count = $countones(u_rename.free_regs);
     if (free_count != PHYS_REGS - ARCH_REGS)
@@ -1217,12 +1379,17 @@ module kok_rename_rob_tb;
     check_architectural();
     if (status_busy) fail("status_busy high when idle");
     if (u_rob.count != 0) fail("reorder buffer not empty");
+    check_full_credits("at the end");
+    if (u_rename.ckpt_busy != '0) fail("checkpoints still reserved at the end");
   endfunction
 
   function automatic bit drained();
     return next_insn >= insn_target && current_insn < 0 && live_uids.size() == 0
         && expected_resp.size() == 0 && issue_work.size() == 0 && vlsu_work.size() == 0
         && pins.size() == 0 && reports.size() == 0 && u_rename.draining == '0
+        && queue_slots[0].size() == 0 && queue_slots[1].size() == 0
+        && queue_slots[2].size() == 0 && queue_slots[3].size() == 0 && issue_in.credit == '0
+        && rob_alloc.credit == '0 && !rob_alloc.valid
         && preg.issue_busy == '0 && preg.vlsu_busy == '0 && !resp_valid && !ctrl.trap_hold;
   endfunction
 
@@ -1241,7 +1408,7 @@ module kok_rename_rob_tb;
     running = 1'b0;
     next_reset = reset_period;
     resp_ready = 1'b0;
-    issue_in.queue_ready = '0;
+    issue_in.credit = '0;
     ctrl.seq_idle = 1'b1;
     ctrl.vlsu_idle = 1'b1;
     uop_if.valid = 1'b0;
@@ -1279,7 +1446,26 @@ module kok_rename_rob_tb;
       fail("directed test missed a trap, trim, squash or scalar case");
     if (test_name == "free_empty" && (cover_empty_mid == 0 || cover_one_free == 0))
       fail("free list never ran dry inside an LMUL=8 instruction");
-    if (test_name == "reset" && cover_resets == 0) fail("no reset under traffic");
+    if (test_name == "reset" && (cover_resets == 0 || cover_reset_in_use == 0
+                                 || cover_first_cycle_accept <= cover_resets))
+      fail("no reset under traffic with credits in use and an access right after");
+    $display("%s seed %0d: queue full %0d %0d %0d %0d, squash with returns %0d %0d, in flight %0d",
+             test_name, seed, cover_queue_full[0], cover_queue_full[1], cover_queue_full[2],
+             cover_queue_full[3], cover_squash_queue_return, cover_squash_rob_return,
+             cover_squash_in_flight);
+    if (test_name == "full_queue" && (cover_queue_full[0] == 0 || cover_queue_full[1] == 0
+                                      || cover_queue_full[2] == 0 || cover_queue_full[3] == 0
+                                      || cover_rob_full == 0))
+      fail("a queue or the reorder buffer never ran out of credits");
+    $display("%s seed %0d: %0d squashed loads in flight, %0d squashes with leaves, %0d first-cycle",
+             test_name, seed, cover_squash_mem_first, cover_squash_leave_and_drop,
+             cover_first_cycle_accept);
+    if (test_name == "squash_credit" && (cover_squash_queue_return == 0
+                                         || cover_squash_rob_return == 0
+                                         || cover_squash_in_flight == 0
+                                         || cover_squash_mem_first == 0
+                                         || cover_squash_leave_and_drop == 0))
+      fail("no squash met a queue return, a buffer return and a load in flight");
     $display("%s seed %0d: %0d full, %0d checkpoints full, %0d dual commits, %0d reclaims",
              test_name, seed, cover_rob_full, cover_ckpt_full, cover_dual_commit, cover_reclaim);
     if (test_name == "directed" && cover_rob_full == 0)

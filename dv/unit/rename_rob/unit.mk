@@ -1,5 +1,6 @@
 RENAME_ROB_DIR   := build/$(BUILD)/unit-rename_rob
-RENAME_ROB_TESTS := directed free_empty faults random reset restore_starved segment_fof
+RENAME_ROB_TESTS := directed free_empty faults random reset restore_starved segment_fof \
+	full_queue squash_credit
 RENAME_ROB_SRCS  := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
 	rtl/common/kok_fifo.sv rtl/common/kok_ram_1r1w.sv \
 	rtl/check/kok_fifo_check.sv \

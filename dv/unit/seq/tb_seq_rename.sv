@@ -105,6 +105,8 @@ module tb_seq_rename;
   // ISSUE MODEL
   // Micro-ops wait in issue for two cycles, or until released while held,
   // and leave one per cycle. Every register a waiting micro-op names is busy.
+  // Each queue returns its credit in the next cycle, as a queue of unbounded
+  // depth would, and a micro-op sent in the squash cycle is dropped.
   ruop_t waiting[$];
   int waiting_until[$];  // -1 while held
   bit hold_xlu;  // hold cross-lane micro-ops after the first of an instruction
@@ -117,6 +119,7 @@ module tb_seq_rename;
       xlu_done.valid   <= 1'b0;
       mem_done.valid   <= 1'b0;
       preg.issue_busy  <= '0;
+      issue_in.credit  <= '0;
     end else begin
       logic [PHYS_REGS-1:0] busy;
       cycle++;
@@ -136,7 +139,9 @@ module tb_seq_rename;
                    rob_alloc.ruop.uop.last, rob_alloc.ruop.uop.dst, rob_alloc.ruop.pdst);
         end
       end
-      if (issue_in.valid) begin
+      issue_in.credit <= '0;
+      if (issue_in.valid && !ctrl.squash) begin
+        issue_in.credit[unit_queue(issue_in.ruop.uop.unit)] <= QUEUE_CREDIT_W'(1);
         waiting.push_back(issue_in.ruop);
         waiting_until.push_back(
             (hold_xlu && issue_in.ruop.uop.unit == UNIT_XLU
@@ -659,7 +664,6 @@ module tb_seq_rename;
     ctrl.init_done = 1'b0;
     ctrl.vlsu_idle = 1'b1;
     preg.vlsu_busy = '0;
-    issue_in.queue_ready = '1;
     rst = 1'b1;
     repeat (4) @(posedge clk);
     rst <= 1'b0;

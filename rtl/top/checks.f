@@ -1,0 +1,1 @@
+rtl/top/kok_vpu_check.sv
