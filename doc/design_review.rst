@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the last two tables. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables. The plan that registered the boundaries around rename was reviewed the same way before it was built, and its cases are in the last table. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -297,3 +297,51 @@ These cases were found while the units were built, by their own tests, assertion
      - Target
      - For the cycle after a fill takes a nontemporal line, a temporal choice is held back and the fill waits.
      - Top-level ``hot_table`` on the small build
+   * - 50
+     - Rename's output register kept its valid in the first reset cycle, before the register cleared, so a micro-op was offered to the reorder buffer and the issue unit while they were in reset.
+     - Port rule
+     - The output valids are gated by the reset.
+     - ``unit-rename_rob`` test reset (no port active in the first reset cycle)
+
+Review of the registered boundaries around rename
+--------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - A queue ready that held more than room, such as register file zeroing or back-pressure, would be lost when rename counts only entries, and a micro-op would be pushed into a queue that was not ready for it.
+     - Data corruption
+     - None needed. The old ready had three terms: room, ``ctrl.init_done`` and ``ctrl.squash``. Room became the credit, the other two are terms of rename's accept, and the issue unit drops a micro-op that arrives in the squash cycle.
+     - Issue assertions ``a_push_has_room`` (every queue) and ``a_closed_before_init`` in ``unit-exec`` and every top-level run, and the queue model of ``unit-rename_rob``, which fails a push into a full queue (test full_queue runs every queue and the buffer out of credits)
+   * - 52
+     - The arithmetic queue selects two micro-ops in cycle *S* - 1, and in the squash cycle *S* the memory queue pops one while the squash drops three. An entry counted both as popped and as dropped, or not at all, leaves a counter too high or too low for good.
+     - Overflow or hang
+     - Each entry is counted once, in the cycle it leaves. A queue's return after a squash is the sum of its pop and the dropped entries, and the popped entry is not among the dropped ones. The reorder buffer returns its count after the commits of the cycle before. Rename asserts that no counter exceeds its depth, and the top level that every counter is back at its depth from the second idle cycle.
+     - ``unit-rename_rob`` test squash_credit (squashes that meet queue returns, buffer returns and leaves and drops in one queue, with every counter checked against the testbench's queues in every cycle), assertions ``a_rob_credit_bound``, ``a_queue_credit_bound`` and ``a_credits_back_when_idle`` (every top-level run)
+   * - 53
+     - The squash comes one cycle after rename accepts the first micro-op of a load. The micro-op is in rename's output register, in neither the reorder buffer nor a queue, so its destination and its checkpoint could be lost.
+     - Lost register
+     - None needed. Its destination was allocated a cycle before the squash and is in the allocated-since set of the faulting instruction's checkpoint, so the restore reclaims it, and the restore frees every checkpoint.
+     - ``unit-rename_rob`` test squash_credit, which requires this case, with register conservation asserted in every cycle and no checkpoint reserved at the end
+   * - 54
+     - A reset in mid-traffic while credits are in use and returns are in flight, and an access in the first cycle after the reset ends.
+     - Question
+     - Counters, output register and return registers are reset with the queues and the buffer. Rename accepts nothing before ``ctrl.init_done``, which rises after the register file is zeroed.
+     - ``unit-rename_rob`` test reset (resets with credits in use, every counter full after each reset, a micro-op accepted in the first cycle after ``ctrl.init_done``), top-level ``stream --reset-at 3000`` and ``trap_resume_index --reset-at 2000``
+   * - 55
+     - ``vdiv.vv v8`` accepted in cycle *a*, then ``vmv1r.v v8,v0``, which commits at once and releases the divide's destination. With the busy OR registered, the release must not free the register before the divide writes it.
+     - Data corruption
+     - None needed. The destination is counted in the busy OR from *a* + 2 and seen by rename from *a* + 3, and the move commits in *a* + 3 at the earliest, so its release is draining from *a* + 4.
+     - ``unit-rename_rob`` (busy bits delayed as the issue unit now delays them, and a register freed while a micro-op names it fails), the rename assertion ``a_free_only_when_idle``, ``unit-exec`` random mix with divides and squashes, top-level ``reg_reuse``
+   * - 56
+     - With the grant one cycle late, an engine that posts results back to back would get one grant every two cycles.
+     - Target
+     - None needed. An engine posts its next result only after the last beat of the current write, so grants are at least five cycles apart and the cycle without a grant never holds a request.
+     - Cross-lane assertion ``a_one_grant``, and the cycle counts of top-level ``xlu_slide`` and ``slide_pressure`` before and after the change

@@ -49,7 +49,7 @@ Micro-op life
 =============
 
 - The sequencer decodes an instruction, checks it against the implemented list and the RVV legality rules, and emits one micro-op per cycle. Every micro-op carries SEW, LMUL, vl, vstart, vxrm, its element base and its scalar operands, so a vtype change never waits for older work.
-- Rename maps the micro-op's sources from the map as it stood before the instruction, allocates its destination, and sends it to the reorder buffer and the issue unit in the same cycle.
+- Rename maps the micro-op's sources from the map as it stood before the instruction, allocates its destination, and sends it from its output register to the reorder buffer and the issue unit in the next cycle.
 - Arithmetic micro-ops are committable as soon as they are renamed, because illegal instructions are caught in decode. Memory micro-ops become committable once their elements have translated. Scalar-result micro-ops wait until they have executed.
 - A released register returns to the free list only when neither the issue unit nor the load-store unit reports it busy, which covers pending reads, pending writes and store pins.
 - Faults are handled per instruction. Every micro-op of the faulting instruction finishes up to the fault and commits, then younger work is squashed and the map is restored from the instruction's checkpoint.
@@ -136,22 +136,10 @@ Most signals between units leave a flop, or one short level of logic after one (
      - lane to cross-lane unit
      - 425
      - The same bank read with the network port select (``rd_bank_q``), for the same reason
-   * - ``lanes.xlu_wr_grant``
-     - issue to cross-lane unit
-     - 757 after the port
-     - The grant answers the cross-lane unit's write request in the same cycle, against the bank write slots of the cycle and ``ctrl.squash``. The path starts in the reorder buffer and ends in the cross-lane unit, so it crosses three units
-   * - ``preg.issue_busy``
-     - issue to rename
-     - 483 after the port
-     - The OR of the busy registers of every queue entry, the operand streams and ``lanes.xlu_busy``, decoded to one bit per physical register. Rename needs the current value to release a register in the cycle its last reader leaves. The path from ``lanes.xlu_busy`` crosses the cross-lane unit, the issue unit and rename
    * - ``mem_uop.ruop``, ``mem_uop.valid``
      - issue to load-store unit
      - 537, 293
      - The head entry of the memory queue, read through the queue's head pointer. The load-store unit takes the micro-op in the cycle it is accepted
-   * - ``issue_in.queue_ready``, ``arith_done.valid``
-     - issue to rename, reorder buffer
-     - 218, 253 after the port
-     - Gated by ``ctrl.squash`` from the reorder buffer in the same cycle, so no micro-op enters or completes during a squash. The ready also passes through rename into the reorder buffer and the sequencer (see rename below)
    * - ``vrf.rd_ready``, ``vrf.wr_ready``
      - issue to load-store unit
      - 203, 163 after the port
@@ -160,18 +148,18 @@ Most signals between units leave a flop, or one short level of logic after one (
      - issue to lanes
      - 202, 244
      - A two-entry stage register and the select between its entries
-   * - ``rob_alloc.valid``, ``rob_alloc.ruop``, ``issue_in.valid``, ``issue_in.ruop``, ``uop_in.ready``
-     - rename to reorder buffer, issue, sequencer
+   * - ``uop_in.ready``
+     - rename to sequencer
      - read from the RTL
-     - Rename is one combinational stage. The sources are looked up in the map table from the sequencer's output register, and the micro-op is accepted only when the reorder buffer, the issue queue and the free list all have room. The paths from ``rob_alloc.ready`` and ``issue_in.queue_ready`` through rename to the sequencer, the issue unit and the reorder buffer cross three units. A register stage after rename would remove them at the cost of one cycle on every instruction
+     - The credit of the micro-op's queue is picked by its unit field, which comes from the sequencer's output register, and ANDed with rename's other registered terms. The path starts and ends in the sequencer. The credits themselves replaced the readies of the reorder buffer and the issue unit (see Registered boundaries around rename)
    * - ``ctrl.commit_valid``, ``ctrl.commit_rob_idx``, ``ctrl.commit_mem``, ``commit.*``
      - reorder buffer to rename, issue, load-store unit
      - read from the RTL
      - The commit decision for the two oldest entries, read from the entry array at the head pointer. Receivers act on a commit in the cycle it happens
-   * - ``lanes.xlu_busy``, ``cmd.net_wr_data``
-     - cross-lane unit to issue, lanes
+   * - ``cmd.net_wr_data``
+     - cross-lane unit to lanes
      - read from the RTL
-     - The busy bits are decoded from the engines' records, and the write data is picked among the engines by a registered engine number
+     - The write data is picked among the engines by a registered engine number
 
 Registered boundaries around rename
 ===================================
@@ -189,6 +177,10 @@ Rename writes every renamed micro-op into an output register. ``rob_alloc.valid`
 - the issue unit returns ``issue_in.credit``, per queue, the number of entries that left the queue in the previous cycle, from a register: a select or pop, or the entries a squash drops,
 - a returned count is added to the counter in the cycle it arrives, and can be used from the next cycle.
 
+Each entry is counted once, in the cycle it leaves. In a squash cycle an issue queue returns its select or pop of that cycle and the entries the squash drops as one sum, and the popped entry is not among the dropped ones. The reorder buffer returns its count after the commits of the previous cycle, which it has already returned. Rename asserts that no counter exceeds its queue depth, and the top level that every counter is back at its depth from the second cycle in which ``status_busy`` is low.
+
+The issue unit's old queue ready had three terms: room in the queue, ``ctrl.init_done`` and ``ctrl.squash``. Room became the credit. ``ctrl.init_done`` and ``ctrl.squash`` are terms of rename's accept, and the issue unit also drops a micro-op that arrives in the squash cycle. Nothing else ever held a queue back, so the issue unit asserts that every micro-op from rename finds room in every queue.
+
 ``uop_in.ready`` is now formed from rename's own registers (credits, free list, checkpoints, the restore cycle), ``ctrl.squash`` and ``ctrl.init_done``, which leave flops in the reorder buffer and the issue unit, and fields of the sequencer's output register. No ready of the reorder buffer or the issue unit reaches it. The reorder buffer index of a micro-op is the buffer's tail pointer plus one if the output register holds a micro-op that the buffer has not yet taken.
 
 A freed entry is seen by rename one cycle after it is freed and can be filled by a micro-op accepted in the cycle after that, which reaches the unit one cycle later again. The loop from an accept to the reuse of its credit is four cycles, so the four-entry cross-lane queue still takes one micro-op per cycle. When a queue or the reorder buffer is full, the two entries freed last stand empty for two more cycles than before.
@@ -196,7 +188,11 @@ A freed entry is seen by rename one cycle after it is freed and can be filled by
 Registered busy bits
 --------------------
 
-The cross-lane unit drives ``lanes.xlu_busy`` from a register loaded from the next state of its engine records, which gives the same value in every cycle as the decode of the records did. The issue unit registers ``preg.issue_busy``, so rename sees each busy bit one cycle late, both as it rises and as it falls. A late fall only delays a release by one cycle. A late rise is safe because a register is read only by micro-ops that entered the issue unit before the release of that register reached the draining set. A micro-op accepted by rename in cycle *a* enters its queue in *a* + 1 and is counted in the issue unit's busy OR from *a* + 2, which rename sees from *a* + 3. It enters the reorder buffer in *a* + 1, commits in *a* + 2 at the earliest, and the release it triggers is draining from *a* + 3. The reorder buffer's ``status_busy`` also sees the registered bits and the output register of rename.
+The cross-lane unit drives ``lanes.xlu_busy`` from a register loaded from the next state of its engine records, which gives the same value in every cycle as the decode of the records did. The issue unit registers ``preg.issue_busy``, so rename sees each busy bit one cycle late, both as it rises and as it falls. A late fall only delays a release by one cycle. A late rise is safe because a register is read or written only by micro-ops that entered the issue unit before the release of that register reached the draining set:
+
+- Reader. A micro-op accepted by rename in cycle *a* enters its queue in *a* + 1 and is counted in the issue unit's busy OR from *a* + 2, which rename sees from *a* + 3. It enters the reorder buffer in *a* + 1 and commits in *a* + 2 at the earliest. A register it reads is released by itself or a younger micro-op, so the release is draining from *a* + 3 at the earliest.
+- Writer. A producer such as ``vdiv.vv v8`` accepted in *a* is counted with its destination from *a* + 2 and seen by rename from *a* + 3. Its destination is released only by a younger micro-op, such as ``vmv1r.v v8,v0``, which rename accepts in *a* + 1 or later. That one commits in *a* + 3 at the earliest, so the release is draining from *a* + 4.
+- Squash. A squashed micro-op entered its queue in *S* - 1 at the latest, so it is counted from *S* and seen by rename from *S* + 1, the first cycle in which its reclaimed registers are draining. One that is still in the output register in *S* never reaches the issue unit, and its destination is reclaimed with the others. The reorder buffer's ``status_busy`` also sees the registered bits and the output register of rename.
 
 Registered write grant and squash
 ---------------------------------
@@ -210,7 +206,8 @@ Squash, full queues and reset
 
 - Squash. Rename accepts nothing in the squash cycle *S* and in the restore cycle *S* + 1, and accepts again from *S* + 2, so the reorder buffer takes new micro-ops from *S* + 3 as before. A micro-op in the output register in cycle *S* is dropped by the reorder buffer and by its queue, and rename adds its credits back itself. The reorder buffer returns every entry it held in *S* + 1. The issue queues return the entries that the squash dropped in *S* + 1, and keep committed entries and their credits. A return that arrives in *S* for entries freed in *S* - 1 is counted normally.
 - Full queue. A counter at zero holds the micro-op in the sequencer's output register, whatever the queue does in that cycle. The issue unit asserts that a micro-op always finds room in its queue, and the reorder buffer that it never allocates past 32 entries.
-- Reset. Every counter is set to its queue depth and the output register and the return registers are cleared in the same cycle as the queues and the reorder buffer are emptied, so no return from before the reset is counted after it.
+- Reset. Every counter is set to its queue depth and the output register and the return registers are cleared in the same cycle as the queues and the reorder buffer are emptied, so no return from before the reset is counted after it. The output valids are also gated by the reset, so nothing is offered in the first reset cycle. Rename accepts nothing until ``ctrl.init_done`` rises after the register file is zeroed, so no credit is used while the counters reload.
+- A micro-op in the output register in cycle *S*. Its destination was allocated in *S* - 1 and is in the allocated-since set of the faulting instruction's checkpoint by *S*, so the restore reclaims it. A checkpoint it reserved as the first micro-op of a memory instruction is freed with every other checkpoint by the restore.
 
 RAM macros
 ==========

@@ -34,9 +34,13 @@ Queues
      - in order
      - ``mem_uop``, no readiness wait
 
-``issue_in.queue_ready`` is a queue's free-entry flag. It is low before
-``ctrl.init_done`` and during ``ctrl.squash``, and it never looks at
-``issue_in.valid``.
+The queues have no ready. Rename holds a credit for every free entry and
+sends a micro-op only with a credit of its queue, and it sends nothing before
+``ctrl.init_done``. ``issue_in.credit`` returns, per queue and from a
+register, the number of entries that left the queue in the previous cycle:
+a select or pop, and in a squash cycle every entry the squash drops. A
+micro-op that arrives in the squash cycle is dropped without a credit,
+because rename takes that credit back itself.
 
 The arithmetic queue picks one micro-op per cycle with an age matrix. An entry
 is a candidate when every source it reads (vs1 unless scalar, vs2, the second
@@ -181,7 +185,7 @@ source reads, and a masked micro-op with two spread sources adds two.
    * - cross-lane stream beat, reserved in cycle T
      - T+2
      - T+2
-   * - cross-lane result write, granted in cycle G
+   * - cross-lane result write, checked in cycle G
      - G+2
      - G+3
    * - old vd read of a compare or carry-out
@@ -213,7 +217,9 @@ set again by the writer:
   (or v0) in R0+4, after the last write in R0+3. A compare or carry-out writes
   two cycles later and wakes at the end of R0+3.
 * A cross-lane result wakes its destination at the end of G+1, where G is
-  the cycle its write is granted, and sets ``written`` at the end of G+3.
+  the cycle its write request passes the slot check, and sets ``written`` at
+  the end of G+3. The grant reaches the cross-lane unit from a register in
+  G+1, so no request is checked in that cycle.
 * ``vrf.done_valid`` is registered at the boundary. A load sets readiness one
   cycle after done, at the end of the cycle in which its last write lands.
 
@@ -230,7 +236,10 @@ masked micro-op waiting for its first read, by the cross-lane micro-op being
 streamed and its last reads, by every cross-lane destination not yet written
 (``xlu_busy``), by
 every micro-op in the pipes up to and including its last write cycle, and by
-the registered load done. It is built from registers only.
+the registered load done. The OR is registered once more before it leaves,
+so rename sees each bit one cycle late. A reader shows from two cycles after
+it enters a queue, before any release of its registers can reach rename's
+draining set (see Registered boundaries around rename).
 
 Commit and squash
 -----------------
@@ -289,18 +298,15 @@ execution cluster are driven as follows.
      - flops
    * - ``vrf.rd_data``
      - bank outputs through the lane's registered bank and port select
-   * - ``issue_in.queue_ready``
-     - queue flags and ``ctrl.squash``, one gate
+   * - ``issue_in.credit``, ``preg.issue_busy``, ``lanes.xlu_wr_grant``
+     - flops
    * - ``vrf.rd_ready``, ``vrf.wr_ready``
      - registered per-bank flags, selected by the bank of the request
-   * - ``preg.issue_busy``
-     - OR of decoded register numbers held in flops
 
-Two entries are exceptions to the rule of one short level after a flop. The
-port ready flags are selected by the load-store unit's own request in the same
+The port ready flags are an exception to the rule of one short level after a
+flop. They are selected by the load-store unit's own request in the same
 cycle, because a request to a busy bank must be refused in the cycle it is
-made. ``preg.issue_busy`` is a wide OR of flop contents, because registering it
-would let rename free a register in the cycle after a reader was queued.
+made.
 
 Reset
 -----

@@ -178,7 +178,9 @@ Assertions
 ----------
 
 ``kok_rename_check`` is bound to ``kok_rename`` and keeps a shadow of the
-live micro-ops, taken from the rename and commit ports.
+live micro-ops, taken from rename's accept and the commit port. A micro-op is
+live from the cycle after its accept, while it still sits in the output
+register.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +209,10 @@ live micro-ops, taken from the rename and commit ports.
      - each commit slot carries the release of the oldest live micro-op
    * - ``a_restore_with_squash``, ``a_restore_armed``
      - a restore comes with a squash and names an armed checkpoint
+   * - ``a_rob_credit_bound``, ``a_queue_credit_bound``
+     - no credit counter exceeds its queue depth, so no entry is returned twice
+   * - ``a_rob_credit_taken``, ``a_queue_credit_taken``
+     - a micro-op is accepted only with a credit of the buffer and of its queue
    * - ``a_chain_not_last``, ``a_uop_stable``
      - sequencer side: the last micro-op is not a chain micro-op, and an offered
        micro-op is held until accepted or squashed

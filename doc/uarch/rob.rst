@@ -197,8 +197,12 @@ and instruction boundaries from the allocation port.
      - Property
    * - ``a_occupancy_bound``, ``a_occupancy_matches``, ``a_no_alloc_when_full``
      - occupancy stays within 32 and matches allocations minus commits
+   * - ``a_no_alloc_after_squash``
+     - no micro-op arrives in the two cycles after a squash, in which late
+       completion reports are ignored
    * - ``a_alloc_in_order``, ``a_commit_in_order``, ``a_commit_second_follows``
-     - allocation at the tail, commit from the head, slot 1 only after slot 0
+     - allocation at the tail (the index rename gave the micro-op), commit
+       from the head, slot 1 only after slot 0
    * - ``a_commit_live``, ``a_commit_whole_instruction``
      - only allocated entries commit, and only when their instruction is complete
    * - ``a_hold_no_younger_first``, ``a_hold_no_younger_second``
@@ -236,9 +240,12 @@ stops after an illegal instruction until ``trap_taken``, after a fault-only-firs
 load until its response, and at new instructions while ``trap_hold`` is high,
 and it drops the open instruction on ``ctrl.squash``.
 
-The issue model accepts with random queue readiness, holds ``issue_busy`` on
-all operands, the source group included, for a random time, and sends ``arith_done`` and ``xlu_done`` (the
-cross-lane results in order). The load-store model takes memory micro-ops in
+The issue model keeps the four queues at their depths. An entry leaves its
+queue at a random time, or when a squash drops it, and its credit goes back on
+``issue_in.credit`` in the next cycle. The model holds ``issue_busy`` on all
+operands, the source group included, for a random time, and shows each bit two
+cycles after it changes, as the issue unit's registered OR does. It sends
+``arith_done`` and ``xlu_done`` (the cross-lane results in order). The load-store model takes memory micro-ops in
 order, holds ``vlsu_busy``, pins store data until a random time after commit,
 and reports ``mem_done`` with injected faults, faults in the middle of store
 instructions, and trims. In 30% of cycles it sends a random due report instead
@@ -261,7 +268,13 @@ The testbench keeps a model that is independent of the design:
   and every micro-op of the instruction committed before it, for a fault too,
 * the committed architectural registers after each response, and the design's
   map against the committed map after each trap and at the end,
-* a full free list, an empty draining set and an idle ``status_busy`` at the end.
+* a full free list, an empty draining set and an idle ``status_busy`` at the end,
+* in every cycle, each credit of rename against the testbench's queues, the
+  reorder buffer's count, the returns on their way and the output register,
+  every counter at its depth after each reset and at the end, and no
+  checkpoint reserved at the end,
+* no register freed while a micro-op in the issue or load-store model names
+  it, whatever the delayed busy bits show.
 
 .. list-table::
    :header-rows: 1
@@ -293,6 +306,13 @@ The testbench keeps a model that is independent of the design:
      - ten times: a fault-only-first load trimmed at element 5, one faulting
        at element 0, then a two-field segment load faulting at segment 5
        (field 1) with younger work behind it
+   * - ``full_queue``
+     - memory reports held until the buffer is full, then queue entries that
+       stay up to 31 cycles, and one queue at a time that keeps its entries
+       for 400 cycles
+   * - ``squash_credit``
+     - 40% faulting memory instructions, no gaps, and new instructions started
+       while a fault drains, as queued dispatches are
 
 A test fails on any model error, any assertion, or a cycle watchdog of 20,000
 cycles without a commit or response. A test also fails if the cases it exists
@@ -304,14 +324,20 @@ for did not occur:
   a rename with one free register left,
 * ``random``: a two-wide commit and a restore that reclaims registers,
 * ``faults``: all checkpoints in use and a restore that reclaims registers,
-* ``reset``: a reset under traffic,
+* ``reset``: a reset with credits in use, and a micro-op accepted in the first
+  cycle after ``ctrl.init_done``,
 * ``restore_starved``: a restore of a trap that began with at most one free
   register while a younger instruction was in mid-rename, and that instruction
   still open at the squash,
 * ``segment_fof``: five segment load traps, a fault-only-first trap, a trim and
   squashed younger work,
 * ``random``: also a released register held only by the source group of a
-  waiting micro-op.
+  waiting micro-op,
+* ``full_queue``: each queue and the reorder buffer out of credits with a
+  micro-op waiting for them,
+* ``squash_credit``: squashes that meet a queue return, a buffer return, an
+  entry leaving and one dropped in the same queue, and the first micro-op of a
+  load in rename's output register.
 
 The segment case is seen from the reorder buffer only. The load-store model
 reports the fault at segment 5 for the instruction's two micro-ops together,
@@ -320,5 +346,5 @@ the map equals the checkpoint taken after the load, and the trap fields. That
 field 0 of segment 5 is written and field 1 is not is the load-store unit's
 part and is not covered here.
 
-All seven tests pass on seed 1 of the small build (``make unit-rename_rob
+All nine tests pass on seed 1 of the small build (``make unit-rename_rob
 BUILD=small``).

@@ -62,11 +62,14 @@ Result writes
 
 Every engine that writes a register returns it as two full beats. One result
 at a time asks the issue unit for write slots (``xlu_wr_request`` with the
-destination). The issue unit grants the request when the write ports of the
-beat 0 bank at ``OFF_NET_WRITE`` and of the beat 1 bank one cycle later are
-free, and reserves both before the picks of the same cycle. The lanes write
-the two beats on their own write requester (``WRITE_NET``) two and three
-cycles after the grant, and the engine lets each beat go as it is written.
+destination). The issue unit checks the request against the write ports of
+the beat 0 bank at ``OFF_NET_WRITE`` and of the beat 1 bank one cycle later,
+and when both are free it reserves them before the picks of the same cycle.
+The grant reaches this unit from a register one cycle after the check, and
+the request is dropped then. The lanes write the two beats on their own
+write requester (``WRITE_NET``) two and three cycles after the check, and the
+engine lets each beat go as it is written. The next result is posted only
+after the last beat, so the late grant costs no cycle.
 
 We reserve a slot of the existing bank write port rather than adding a bank
 port, because the banks are 2R1W macros and the slot table already keeps
@@ -78,11 +81,11 @@ nearest free slot.
 .. list-table::
    :header-rows: 1
 
-   * - Cycle after the grant
+   * - Cycle after the check
      - Event
    * - 1
-     - destination ready, so a consumer selected in cycle 2 reads it in
-       cycle 4 or later
+     - grant seen here, destination ready, so a consumer selected in cycle 2
+       reads it in cycle 4 or later
    * - 2, 3
      - beat 0 and beat 1 written in every lane
    * - 3
@@ -93,6 +96,8 @@ record queue per engine with the destination, whether the micro-op writes a
 register, and whether a squash dropped its scalar. The destinations of the
 records are reported in ``xlu_busy``, which the issue unit adds to
 ``issue_busy``, so rename never frees a destination before its write.
+``xlu_busy`` leaves a register loaded from the next state of the records, so
+it equals the decode of the records in every cycle.
 
 Squash
 ------
@@ -332,7 +337,7 @@ The engine checkers (``kok_xlu_perm_check``, ``kok_xlu_reduce_check``,
   never arrive at SEW 64
 
 ``kok_xlu_check`` asserts that the unit never offers a command or a beat that
-its engine cannot take, that every lane write was granted two cycles earlier
+its engine cannot take, that every lane write follows its grant by one cycle
 and carries exactly one engine's result, and that no scalar is reported
 during a squash.
 
