@@ -344,4 +344,4 @@ Review of the registered boundaries around rename
      - With the grant one cycle late, an engine that posts results back to back would get one grant every two cycles.
      - Target
      - None needed. An engine posts its next result only after the last beat of the current write, so grants are at least five cycles apart and the cycle without a grant never holds a request.
-     - Cross-lane assertion ``a_one_grant``, and the cycle counts of top-level ``xlu_slide`` and ``slide_pressure`` before and after the change
+     - Cross-lane assertion ``a_one_grant``. Top-level cycle counts before and after the change on the small build, seed 1: ``xlu_slide`` 64,249 and 64,261, ``slide_pressure`` 8,195 and 8,190, ``xlu_reduce`` 42,918 and 42,954 (``make test``)

@@ -1298,7 +1298,7 @@ module kok_rename_rob_tb;
         // Short queue stays and no gaps, and instructions start while a
         // fault drains, so squashes meet credit returns and the first
         // micro-op of a load in rename's output register.
-        weights = '{25, 5, 15, 25, 0, 25, 5, 0};
+        weights = '{10, 5, 5, 50, 0, 25, 5, 0};
         fault_percent = 40;
         insn_target = 3000;
         queue_hold_max = 20;
