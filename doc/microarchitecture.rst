@@ -118,7 +118,7 @@ A receiver's ready never depends on the valid of the same interface. ``kok_vrf_i
 Timing at unit boundaries
 =========================
 
-Most signals between units leave a flop, or one short level of logic after one (a valid gated by ``ctrl.squash``, a ready formed from a registered count). The signals in the table below do not. We measured them with ``make synth SYNTH_TOP=<unit>``, which lists every output port of a unit reached more than 150 ps after the clock edge or straight from an input port (see the flow note, section Synthesis). The delay column gives the worst delay from the launching clock edge to the port, or from the input port for a path through the unit, on the large build. Signals marked as read from the RTL belong to units that were not synthesized alone on the current RTL.
+Most signals between units leave a flop, or one short level of logic after one (a valid gated by ``ctrl.squash``, a ready formed from a registered count). The signals in the table below do not. We measured them with ``make synth SYNTH_TOP=<unit>``, which lists every output port of a unit reached more than 150 ps after the clock edge or straight from an input port (see the flow note, section Synthesis). The delay column gives the worst delay from the launching clock edge to the port, or from the input port for a path through the unit, on the large build unless the small build is named. Signals marked as read from the RTL belong to units that were not synthesized alone on the current RTL. Rename and the reorder buffer were measured on the small build with ``make synth BUILD=small SYNTH_TOP=kok_rename`` and ``SYNTH_TOP=kok_rob``, where every other output of rename reaches its port within 150 ps and ``ctrl.squash`` within 156 ps.
 
 .. list-table::
    :header-rows: 1
@@ -150,12 +150,16 @@ Most signals between units leave a flop, or one short level of logic after one (
      - A two-entry stage register and the select between its entries
    * - ``uop_in.ready``
      - rename to sequencer
-     - read from the RTL
-     - The credit of the micro-op's queue is picked by its unit field, which comes from the sequencer's output register, and ANDed with rename's other registered terms. The path starts and ends in the sequencer. The credits themselves replaced the readies of the reorder buffer and the issue unit (see Registered boundaries around rename)
-   * - ``ctrl.commit_valid``, ``ctrl.commit_rob_idx``, ``ctrl.commit_mem``, ``commit.*``
+     - 262 after the port (small build)
+     - The credit of the micro-op's queue is picked by its unit field, which comes from the sequencer's output register, and ANDed with rename's other registered terms. The path starts and ends in the sequencer. No ready of the reorder buffer or the issue unit reaches it (see Registered boundaries around rename)
+   * - ``commit.slot``, ``ctrl.commit_mem``, ``ctrl.commit_valid``, ``commit.valid``, ``ctrl.commit_rob_idx``
      - reorder buffer to rename, issue, load-store unit
-     - read from the RTL
+     - 948, 919, 877, 823, 599 (small build)
      - The commit decision for the two oldest entries, read from the entry array at the head pointer. Receivers act on a commit in the cycle it happens
+   * - ``ctrl.trap_hold``
+     - reorder buffer to sequencer
+     - 684 (small build)
+     - Raised as soon as the head is an illegal carrier or in the faulting instruction, from the same entry read as the commit decision
    * - ``cmd.net_wr_data``
      - cross-lane unit to lanes
      - read from the RTL
@@ -164,7 +168,7 @@ Most signals between units leave a flop, or one short level of logic after one (
 Registered boundaries around rename
 ===================================
 
-Three paths used to cross three units in one cycle: the ready signals of the reorder buffer and the issue queues through rename's accept into the reorder buffer, the issue unit and the sequencer, the cross-lane unit's busy bits through the issue unit's busy OR into rename's free list, and the cross-lane unit's write request through the issue unit's slot check back into the cross-lane unit. We cut each of them with a register on the unit boundary. The cost is one cycle from the sequencer to the reorder buffer and issue queues, one cycle on every register release, and two cycles before a freed queue or buffer entry is refilled.
+Rename, the reorder buffer, the issue unit and the cross-lane unit meet at registers, so no path crosses three of them in one cycle. Rename keeps credits instead of reading the readies of the reorder buffer and the issue queues, the busy bits reach rename from registers, and the cross-lane write grant leaves a register. The cost is one cycle from the sequencer to the reorder buffer and issue queues, one cycle on every register release, and two cycles before a freed queue or buffer entry is refilled.
 
 Rename output register and credits
 ----------------------------------
@@ -197,7 +201,7 @@ The cross-lane unit drives ``lanes.xlu_busy`` from a register loaded from the ne
 Registered write grant and squash
 ---------------------------------
 
-The issue unit drives ``lanes.xlu_wr_grant`` from a register. A request is checked against the slot table as before and the slots are reserved in the cycle of the check, the cross-lane unit sees the grant one cycle later and drops its request then, and the issue unit grants nothing in the cycle after a grant, in which the old request is still raised. The write still reaches the lanes two cycles after the check. The engines' next result is posted only after the last beat of the current write, so the later grant costs no cycle. Note that the grant never depended on ``ctrl.squash``. The path ran from the cross-lane unit's request registers through the slot check back into the cross-lane unit.
+The issue unit drives ``lanes.xlu_wr_grant`` from a register. A request is checked against the slot table as before and the slots are reserved in the cycle of the check, the cross-lane unit sees the grant one cycle later and drops its request then, and the issue unit grants nothing in the cycle after a grant, in which the old request is still raised. The write still reaches the lanes two cycles after the check. The engines' next result is posted only after the last beat of the current write, so the later grant costs no cycle. The grant has no squash term.
 
 ``ctrl.squash`` leaves its own flop in the reorder buffer, set when the faulting instruction's last micro-op commits, rather than a decode of the trap state. Every unit that reads it feeds it into registers after at most one gate, so no path carries the squash across a second unit.
 

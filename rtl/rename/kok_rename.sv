@@ -49,7 +49,7 @@ module kok_rename
   logic out_valid;
   ruop_t out_ruop;
   queue_e out_queue;
-  logic out_issued;  // bound for an issue queue
+  logic out_issue_valid;  // bound for an issue queue
   queue_e uop_queue;
   logic uop_issued;
   logic out_dropped;
@@ -141,8 +141,13 @@ module kok_rename
 
   // OUTPUT REGISTER
   always_ff @(posedge clk) begin
-    if (rst) out_valid <= 1'b0;
-    else out_valid <= fire;
+    if (rst) begin
+      out_valid       <= 1'b0;
+      out_issue_valid <= 1'b0;
+    end else begin
+      out_valid       <= fire;
+      out_issue_valid <= fire && uop_issued;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -150,13 +155,12 @@ module kok_rename
   end
 
   assign out_queue = unit_queue(out_ruop.uop.unit);
-  assign out_issued = (out_ruop.uop.unit != UNIT_NONE);
 
   // The valids are held off in the first reset cycle, before the register
   // has cleared, because the units behind them are in reset.
   assign rob_alloc.valid = out_valid && !rst;
   assign rob_alloc.ruop = out_ruop;
-  assign issue_in.valid = out_valid && out_issued && !rst;
+  assign issue_in.valid = out_issue_valid && !rst;
   assign issue_in.ruop = out_ruop;
 
   // CREDITS
@@ -181,7 +185,7 @@ module kok_rename
         queue_credit[q] <= queue_credit[q]
             - QUEUE_CREDIT_W'(fire && uop_issued && uop_queue == queue_e'(q))
             + issue_in.credit[q]
-            + QUEUE_CREDIT_W'(out_dropped && out_issued && out_queue == queue_e'(q));
+            + QUEUE_CREDIT_W'(out_issue_valid && ctrl.squash && out_queue == queue_e'(q));
       end
     end
   end
