@@ -449,13 +449,14 @@ package kok_exec_pkg;
 
   // LANE BEATS
   // Register byte of byte i of a lane's beat.
-  function automatic logic [VL_W-1:0] lane_reg_byte(int unsigned lane, logic beat, int unsigned i);
+  function automatic logic [VL_W-1:0] lane_reg_byte(logic [LANE_W-1:0] lane, logic beat,
+                                                    int unsigned i);
     return VL_W'(lane * LANE_REG_BYTES + i) + (beat ? VL_W'(LANE_BYTES) : '0);
   endfunction
 
   // Element index of every byte of a lane's beat.
   function automatic logic [LANE_BYTES-1:0][VL_W-1:0] lane_elements(
-      int unsigned lane, logic beat, sew_e sew, logic [VL_W-1:0] elem_base);
+      logic [LANE_W-1:0] lane, logic beat, sew_e sew, logic [VL_W-1:0] elem_base);
     logic [LANE_BYTES-1:0][VL_W-1:0] element;
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
       element[i] = elem_base + (lane_reg_byte(lane, beat, i) >> sew);
@@ -464,7 +465,7 @@ package kok_exec_pkg;
   endfunction
 
   // Bytes whose element lies in [vstart, vl).
-  function automatic logic [LANE_BYTES-1:0] body_bytes(int unsigned lane, pipe_cmd_t cmd);
+  function automatic logic [LANE_BYTES-1:0] body_bytes(logic [LANE_W-1:0] lane, pipe_cmd_t cmd);
     logic [LANE_BYTES-1:0][VL_W-1:0] element = lane_elements(
         lane, cmd.beat, cmd.sew, cmd.elem_base
     );
@@ -486,8 +487,8 @@ package kok_exec_pkg;
   endfunction
 
   // v0 bit of each byte's element, from the micro-op's mask fragment.
-  function automatic logic [LANE_BYTES-1:0] fragment_bytes(int unsigned lane, logic beat, sew_e sew,
-                                                           logic [FRAG_W-1:0] fragment);
+  function automatic logic [LANE_BYTES-1:0] fragment_bytes(logic [LANE_W-1:0] lane, logic beat,
+                                                           sew_e sew, logic [FRAG_W-1:0] fragment);
     logic [LANE_BYTES-1:0] select;
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
       select[i] = fragment[$clog2(FRAG_W)'(lane_reg_byte(lane, beat, i)>>sew)];
@@ -497,7 +498,7 @@ package kok_exec_pkg;
 
   // Body bytes, and for a masked micro-op only those whose v0 bit is set.
   function automatic logic [LANE_BYTES-1:0] active_bytes(
-      int unsigned lane, logic beat, sew_e sew, logic [LANE_BYTES-1:0] body, logic mask_valid,
+      logic [LANE_W-1:0] lane, logic beat, sew_e sew, logic [LANE_BYTES-1:0] body, logic mask_valid,
       logic [FRAG_W-1:0] fragment);
     return body & (mask_valid ? fragment_bytes(lane, beat, sew, fragment) : '1);
   endfunction

@@ -2,11 +2,10 @@
 module kok_lane
   import kok_pkg::*;
   import kok_exec_pkg::*;
-#(
-    parameter int unsigned LANE = 0
-) (
+(
     input logic clk,
     input logic rst,
+    input logic [LANE_W-1:0] lane_index,  // tied off at the top
 
     kok_lane_if.lane cmd,
 
@@ -116,11 +115,11 @@ module kok_lane
 
   for (genvar p = 0; p < INT_PIPES; p++) begin : g_pipe
     kok_lane_pipe #(
-        .LANE(LANE),
         .PIPE(p)
     ) u_pipe (
         .clk           (clk),
         .rst           (rst),
+        .lane_index    (lane_index),
         .cmd           (cmd.pipe_cmd[p]),
         .mask_fragment (mask_fragment),
         .src_rd_valid  (src_rd_valid[p]),
@@ -169,11 +168,10 @@ module kok_lane
   logic mac_wr_beat;
   logic [LANE_BEAT_BITS-1:0] mac_wr_data;
 
-  kok_lane_mac_pipe #(
-      .LANE(LANE)
-  ) u_mac_pipe (
+  kok_lane_mac_pipe u_mac_pipe (
       .clk            (clk),
       .rst            (rst),
+      .lane_index     (lane_index),
       .cmd            (cmd.mac_cmd),
       .mask_fragment  (mask_fragment),
       .src_rd_valid   (mac_src_rd_valid),
@@ -204,11 +202,10 @@ module kok_lane
   logic div_wr_beat;
   logic [LANE_BEAT_BITS-1:0] div_wr_data;
 
-  kok_lane_div_pipe #(
-      .LANE(LANE)
-  ) u_div_pipe (
+  kok_lane_div_pipe u_div_pipe (
       .clk          (clk),
       .rst          (rst),
+      .lane_index   (lane_index),
       .cmd          (cmd.div_cmd),
       .mask_fragment(mask_fragment),
       .write        (cmd.div_write),
@@ -354,8 +351,8 @@ module kok_lane
     wr_valid[WRITE_VRF] = cmd.vrf_wr_valid;
     wr_preg[WRITE_VRF]  = cmd.vrf_wr_preg;
     wr_beat[WRITE_VRF]  = cmd.vrf_wr_beat;
-    wr_data[WRITE_VRF]  = cmd.vrf_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
-    wr_strb[WRITE_VRF]  = cmd.vrf_wr_strb[LANE*LANE_BYTES+:LANE_BYTES];
+    wr_data[WRITE_VRF]  = cmd.vrf_wr_data[lane_index*LANE_BEAT_BITS+:LANE_BEAT_BITS];
+    wr_strb[WRITE_VRF]  = cmd.vrf_wr_strb[lane_index*LANE_BYTES+:LANE_BYTES];
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       wr_valid[WRITE_ALU+p] = pipe_wr_valid[p];
       wr_preg[WRITE_ALU+p]  = pipe_wr_preg[p];
@@ -381,7 +378,7 @@ module kok_lane
     wr_valid[WRITE_NET]  = cmd.net_wr_valid;
     wr_preg[WRITE_NET]   = cmd.net_wr_preg;
     wr_beat[WRITE_NET]   = cmd.net_wr_beat;
-    wr_data[WRITE_NET]   = cmd.net_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
+    wr_data[WRITE_NET]   = cmd.net_wr_data[lane_index*LANE_BEAT_BITS+:LANE_BEAT_BITS];
     wr_strb[WRITE_NET]   = '1;
   end
 

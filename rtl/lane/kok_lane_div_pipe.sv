@@ -2,11 +2,10 @@
 module kok_lane_div_pipe
   import kok_pkg::*;
   import kok_exec_pkg::*;
-#(
-    parameter int unsigned LANE = 0
-) (
+(
     input logic clk,
     input logic rst,
+    input logic [LANE_W-1:0] lane_index,
 
     // The rounding mode is not used by division.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,7 +42,7 @@ module kok_lane_div_pipe
   assign src_rd_preg[1] = cmd.psrc2;
   assign src_rd_beat = cmd.beat;
 
-  assign r_body = body_bytes(LANE, cmd);
+  assign r_body = body_bytes(lane_index, cmd);
   assign r_scalar = replicate_scalar(cmd.sew, cmd.scalar);
 
   // X STAGE
@@ -104,7 +103,8 @@ module kok_lane_div_pipe
 
   always_ff @(posedge clk) begin
     if (x_valid) begin
-      hold_active[x_beat] <= active_bytes(LANE, x_beat, x_sew, x_body, x_mask_valid, x_fragment);
+      hold_active[x_beat] <=
+          active_bytes(lane_index, x_beat, x_sew, x_body, x_mask_valid, x_fragment);
     end
     if (x_valid && x_beat) begin
       hold_a <= x_a;

@@ -2,11 +2,10 @@
 module kok_lane_mac_pipe
   import kok_pkg::*;
   import kok_exec_pkg::*;
-#(
-    parameter int unsigned LANE = 0
-) (
+(
     input logic clk,
     input logic rst,
+    input logic [LANE_W-1:0] lane_index,
 
     input pipe_cmd_t              cmd,           // R stage
     input logic      [FRAG_W-1:0] mask_fragment, // v0 bits of the micro-op in M1 of beat 0
@@ -45,7 +44,7 @@ module kok_lane_mac_pipe
   assign src_rd_preg[1] = r_swap ? cmd.pold : cmd.psrc2;
   assign src_rd_beat = cmd.beat;
 
-  assign r_body = body_bytes(LANE, cmd);
+  assign r_body = body_bytes(lane_index, cmd);
   assign r_scalar = replicate_scalar(cmd.data_sew, cmd.scalar);
 
   // M1 STAGE
@@ -95,7 +94,7 @@ module kok_lane_mac_pipe
 
   assign m1_fragment = m1_beat ? fragment_hold : mask_fragment;
 
-  assign m1_active = active_bytes(LANE, m1_beat, m1_sew, m1_body, m1_mask_valid, m1_fragment);
+  assign m1_active = active_bytes(lane_index, m1_beat, m1_sew, m1_body, m1_mask_valid, m1_fragment);
 
   assign addend_rd_valid = m1_valid && (m1_swap ? m1_src2_valid : m1_old_valid);
   assign addend_rd_preg = m1_swap ? m1_psrc2 : m1_pold;

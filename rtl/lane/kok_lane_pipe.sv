@@ -3,11 +3,11 @@ module kok_lane_pipe
   import kok_pkg::*;
   import kok_exec_pkg::*;
 #(
-    parameter int unsigned LANE = 0,
     parameter int unsigned PIPE = PIPE_ALU
 ) (
     input logic clk,
     input logic rst,
+    input logic [LANE_W-1:0] lane_index,
 
     input pipe_cmd_t              cmd,           // R stage
     input logic      [FRAG_W-1:0] mask_fragment, // v0 bits of the micro-op in X0
@@ -58,8 +58,11 @@ module kok_lane_pipe
     return '1 << BEAT_BIT_W'(position);
   endfunction
 
-  localparam int unsigned LANE_BIT_BASE = LANE * LANE_REG_BYTES * 8;
   localparam int unsigned FRAG_POS_W = VL_W + 2;
+
+  logic [FRAG_POS_W-1:0] lane_bit_base;
+
+  assign lane_bit_base = FRAG_POS_W'(lane_index) * FRAG_POS_W'(LANE_REG_BYTES * 8);
 
   function automatic logic mask_logic_op(op_e op);
     return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
@@ -79,11 +82,11 @@ module kok_lane_pipe
   assign src_rd_beat = cmd.beat;
 
   // Elements below vstart or at vl and above keep their old bytes.
-  assign r_body = body_bytes(LANE, cmd);
+  assign r_body = body_bytes(lane_index, cmd);
 
   always_comb begin
     logic [LANE_BYTES-1:0][VL_W-1:0] element;
-    element = lane_elements(LANE, cmd.beat, cmd.sew, cmd.elem_base);
+    element = lane_elements(lane_index, cmd.beat, cmd.sew, cmd.elem_base);
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
       r_first[i] = element[i] == '0;
       r_index[8*i+:8] = 8'(element[i] >> (8 * (i & ((1 << cmd.sew) - 1))));
@@ -91,7 +94,7 @@ module kok_lane_pipe
   end
 
   // Mask logical ops count vstart and vl in bits of the register.
-  assign r_bit_base = (VL_W + 2)'(lane_reg_byte(LANE, cmd.beat, 0)) <<< 3;
+  assign r_bit_base = (VL_W + 2)'(lane_reg_byte(lane_index, cmd.beat, 0)) <<< 3;
   assign r_bit_body = bits_from(
       $signed({2'b00, cmd.vstart}) - r_bit_base
   ) & ~bits_from(
@@ -159,7 +162,7 @@ module kok_lane_pipe
 
   // Merge and the carry ops read v0 as an operand, so every body element is
   // written. vmv.s.x writes element 0 only.
-  assign x_select   = fragment_bytes(LANE, x_beat, x_sew, x_fragment);
+  assign x_select   = fragment_bytes(lane_index, x_beat, x_sew, x_fragment);
 
   always_comb begin
     for (int unsigned i = 0; i < LANE_BYTES; i++) begin
@@ -321,7 +324,7 @@ module kok_lane_pipe
   always_comb begin
     for (int unsigned i = 0; i < LANE_BEAT_BITS; i++) begin
       logic signed [FRAG_POS_W-1:0] position;
-      position = $signed(FRAG_POS_W'(LANE_BIT_BASE + i + (p2_beat ? LANE_BEAT_BITS : 0))) -
+      position = $signed(lane_bit_base + FRAG_POS_W'(i + (p2_beat ? LANE_BEAT_BITS : 0))) -
           $signed(FRAG_POS_W'(p2_elem_base));
       if (position >= 0 && position < $signed(
               FRAG_POS_W'(FRAG_W)

@@ -92,11 +92,10 @@ module kok_exec_tb;
       assign lane_spread_b[p] = spread_b[p][l];
     end
 
-    kok_lane #(
-        .LANE(l)
-    ) u_lane (
+    kok_lane u_lane (
         .clk           (clk),
         .rst           (rst),
+        .lane_index    (LANE_W'(l)),
         .cmd           (lane_cmd),
         .mask_fragment (mask_fragment),
         .fragment_value(fragment_value),
