@@ -121,4 +121,6 @@ interface kok_lane_if;
       output xlu_busy
   );
 
+  modport spread(input pipe_cmd, input mac_cmd, input spread_cmd);
+
 endinterface

@@ -6,7 +6,7 @@ module kok_xlu_spread
     input logic clk,
     input logic rst,
 
-    kok_lane_if.xlu lanes,
+    kok_lane_if.spread lanes,
 
     input logic [LANES*SLICE_BITS-1:0] slices_a,  // narrow vs1, every lane
     input logic [LANES*SLICE_BITS-1:0] slices_b,  // narrow vs2, every lane
