@@ -86,30 +86,53 @@ model:
 	python3 dv/murphi/run.py $(BUILD_DIR)/model
 
 # SYNTHESIS
-# The OpenROAD flow synthesizes the build from syn/config.mk into
-# build/$(BUILD)/syn/$(SYNTH_TOP), and OpenSTA times the netlist at the slow
-# corner. SYNTH_TOP picks one unit (kok_lane) instead of the whole block,
-# with the same config and SDC. Every run starts from a clean synthesis so
-# that a changed config, SDC or script is never hidden by an older netlist.
+# One flat run of the block does not fit in the memory of a shared machine,
+# so the block is synthesized by hierarchy. The OpenROAD flow synthesizes
+# every unit once into build/$(BUILD)/syn/<unit>, then the top level with the
+# units as black boxes into build/$(BUILD)/syn/kok_vpu, all from
+# syn/config.mk. OpenSTA links the netlists into the whole block and times
+# it at the slow corner with the same SDC. SYNTH_TOP=<unit> synthesizes and
+# times one unit alone. A netlist is made again from a clean start whenever
+# the RTL, the config, the SDC or the hierarchy script is newer.
 .PHONY: synth
 SYNTH_TOP ?= $(TOP)
-SYNTHESIS_DIR := $(BUILD_DIR)/syn/$(SYNTH_TOP)
-SYNTHESIS_RESULTS := $(SYNTHESIS_DIR)/results/asap7/$(SYNTH_TOP)/base
-SYNTHESIS_REPORTS := $(SYNTHESIS_DIR)/reports/asap7/$(SYNTH_TOP)/base
-SYNTHESIS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTHESIS_DIR) \
-  BUILD=$(BUILD) DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=2
+SYNTH_UNITS := kok_sequencer kok_rename kok_rob kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf
+SYNTH_DIR := $(BUILD_DIR)/syn
+SYNTH_PARTS := $(if $(filter $(TOP),$(SYNTH_TOP)),$(SYNTH_UNITS) $(TOP),$(SYNTH_TOP))
+SYNTH_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') syn/config.mk syn/keep_units.tcl \
+  syn/constraint.sdc
+# Each synthesis may map at most this many gigabytes, so a runaway run fails
+# instead of starving the machine.
+SYNTH_MEMORY_GB ?= 12
+synth_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR)/$(1) \
+  BUILD=$(BUILD) DESIGN_NAME=$(1) NUM_CORES=2
+synth_results = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base
+synth_reports = $(SYNTH_DIR)/$(1)/reports/asap7/$(1)/base
+SYNTH_TIMING := $(SYNTH_DIR)/timing/$(SYNTH_TOP)
 
-synth:
+$(SYNTH_DIR)/%/synth.done: $(SYNTH_INPUTS)
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
-	TMPDIR=/tmp $(SYNTHESIS_FLOW) clean_synth
-	TMPDIR=/tmp $(SYNTHESIS_FLOW) synth
-	rm -rf $(SYNTHESIS_REPORTS)/timing
-	TIMING_LIBS="$$($(SYNTHESIS_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	TIMING_NETLIST=$(SYNTHESIS_RESULTS)/1_2_yosys.v TIMING_TOP=$(SYNTH_TOP) \
-	TIMING_SDC=syn/constraint.sdc TIMING_REPORTS=$(SYNTHESIS_REPORTS)/timing \
-	  sta -no_splash -exit -threads 2 syn/timing.tcl > $(SYNTHESIS_DIR)/timing.log 2>&1 \
-	  || { tail -20 $(SYNTHESIS_DIR)/timing.log; exit 1; }
-	python3 scripts/timing_report.py --top $(SYNTH_TOP) --stat $(SYNTHESIS_REPORTS)/synth_stat.txt \
-	  --timing $(SYNTHESIS_REPORTS)/timing > $(SYNTHESIS_DIR)/summary.txt; \
-	  status=$$?; cat $(SYNTHESIS_DIR)/summary.txt; exit $$status
+	rm -f $@
+	TMPDIR=/tmp $(call synth_flow,$*) clean_synth
+	TMPDIR=/tmp prlimit --as=$$(($(SYNTH_MEMORY_GB) << 30)) \
+	  $(call synth_flow,$*) $(CURDIR)/$(call synth_results,$*)/1_2_yosys.v
+	touch $@
+
+# Parts are synthesized one after another to bound the memory in use. A
+# part that fails leaves the others to run, and the report then fails on
+# its missing netlist.
+synth:
+	@status=0; for part in $(SYNTH_PARTS); do \
+	  $(MAKE) --no-print-directory $(SYNTH_DIR)/$$part/synth.done || status=1; \
+	done; \
+	rm -rf $(SYNTH_TIMING); mkdir -p $(SYNTH_TIMING); \
+	TIMING_LIBS="$$($(call synth_flow,$(SYNTH_TOP)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	TIMING_NETLISTS="$(foreach part,$(SYNTH_PARTS),$(call synth_results,$(part))/1_2_yosys.v)" \
+	TIMING_TOP=$(SYNTH_TOP) TIMING_SDC=syn/constraint.sdc TIMING_REPORTS=$(SYNTH_TIMING) \
+	  sta -no_splash -exit -threads 2 syn/timing.tcl > $(SYNTH_TIMING)/timing.log 2>&1 \
+	  || { tail -20 $(SYNTH_TIMING)/timing.log; exit 1; }; \
+	python3 scripts/timing_report.py --top $(SYNTH_TOP) --timing $(SYNTH_TIMING) \
+	  $(foreach part,$(SYNTH_PARTS),--stat $(call synth_reports,$(part))/synth_stat.txt) \
+	  > $(SYNTH_TIMING)/summary.txt || status=1; \
+	cat $(SYNTH_TIMING)/summary.txt; exit $$status

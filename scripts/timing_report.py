@@ -14,7 +14,7 @@ UNITS = [
     "kok_vlsu",
     "kok_lbuf",
 ]
-
+BLOCK = "kok_vpu"
 
 # An output that a flop drives directly, or through one short level of
 # logic, arrives within this time of the clock edge at the slow corner.
@@ -32,72 +32,47 @@ def read(path):
 
 
 # CELL COUNTS
-def parse_stat(text):
+# Every stat file holds one flattened module. Its section gives the cell
+# total, one line per cell type (a unit black box of the top level has no
+# area) and the chip area.
+def parse_stat(path):
+    text = read(path)
     sections = re.split(r"^=== (.+) ===$", text, flags=re.M)
-    modules = {}
-    hierarchy = None
-    for name, body in zip(sections[1::2], sections[2::2]):
-        if name == "design hierarchy":
-            hierarchy = body
-            continue
-        cells = re.search(r"^\s+(\d+)\s+([\d.Ee+-]+)\s+cells$", body, re.M)
-        submodules = re.findall(r"^\s+(\d+)\s+\S+\s+  (\S+)$", body, re.M)
-        modules[name] = {
-            "cells": int(cells.group(1)) if cells else None,
-            "area": float(cells.group(2)) if cells else None,
-            "submodules": {module: int(count) for count, module in submodules},
-        }
-    # A flat netlist has one module and no hierarchy section.
-    if hierarchy is None and len(modules) == 1:
-        only = next(iter(modules.values()))
-        if only["cells"] is None:
-            raise ReportError("cell report has no cell total")
-        return modules, only["cells"], only["area"]
-    if hierarchy is None:
-        raise ReportError("cell report has no design hierarchy section")
-    total = re.search(r"^\s+(\d+)\s+([\d.Ee+-]+)\s+cells$", hierarchy, re.M)
-    if not total:
-        raise ReportError("design hierarchy section has no cell total")
-    return modules, int(total.group(1)), float(total.group(2))
+    bodies = dict(zip(sections[1::2], sections[2::2]))
+    bodies.pop("design hierarchy", None)
+    if len(bodies) != 1:
+        raise ReportError(f"{path} holds {len(bodies)} modules, not one")
+    name, body = next(iter(bodies.items()))
+    total = re.search(r"^\s+(\d+)\s+\S+\s+cells$", body, re.M)
+    area = re.search(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$", body, re.M)
+    if not total or not area or area.group(1) != name:
+        raise ReportError(f"{path} has no cell total or chip area for {name}")
+    types = {}
+    for count, cell_type in re.findall(r"^\s+(\d+)\s+\S+\s+(\S+)$", body, re.M):
+        types[cell_type] = int(count)
+    return name, int(total.group(1)), float(area.group(2)), types
 
 
-def unit_of(module):
-    return module.split("$")[0]
-
-
-def cell_table(modules, total, total_area, top):
-    if top not in modules:
-        raise ReportError(f"cell report has no section for {top}")
-    # A unit synthesized alone is reported as one row.
-    if top != "kok_vpu":
-        return [(top, 1, total, total_area), ("total", "", total, total_area)]
+def cell_table(stats, top):
+    if top not in stats:
+        raise ReportError(f"no cell report for {top}")
+    if top != BLOCK:
+        _, cells, area, _ = stats[top]
+        return [(top, 1, cells, area)]
+    _, top_cells, top_area, types = stats[BLOCK]
     rows = []
-    counted = 0
+    boxes = 0
     for unit in UNITS:
-        members = [name for name in modules if unit_of(name) == unit]
-        if not members:
-            raise ReportError(f"cell report has no module for {unit}")
-        instances = 0
-        cells = 0
-        area = 0.0
-        for name in members:
-            if modules[name]["cells"] is None:
-                raise ReportError(f"cell report has no cell count for {name}")
-            count = modules[top]["submodules"].get(name, 0)
-            if count == 0:
-                raise ReportError(f"{name} is not instantiated in {top}")
-            instances += count
-            cells += count * modules[name]["cells"]
-            area += count * modules[name]["area"]
-        counted += cells
-        rows.append((unit, instances, cells, area))
-    glue = modules[top]["cells"] or 0
-    glue_area = modules[top]["area"] or 0.0
-    counted += glue
-    if counted != total:
-        raise ReportError(f"unit cells sum to {counted}, the design total is {total}")
-    rows.append(("top level", 1, glue, glue_area))
-    rows.append(("total", "", total, total_area))
+        instances = types.get(unit, 0)
+        if instances == 0:
+            raise ReportError(f"{unit} is not instantiated in the top netlist")
+        boxes += instances
+        if unit not in stats:
+            rows.append((unit, instances, None, None))
+            continue
+        _, cells, area, _ = stats[unit]
+        rows.append((unit, instances, instances * cells, instances * area))
+    rows.append(("top level", 1, top_cells - boxes, top_area))
     return rows
 
 
@@ -122,15 +97,41 @@ def parse_unit_report(text, group):
 
 
 def parse_summary(text):
-    summary = {}
+    summary = {"missing_netlist": []}
     for line in text.splitlines():
         key, _, value = line.partition(" ")
-        summary[key] = value
+        if key == "missing_netlist":
+            summary[key].append(value)
+        else:
+            summary[key] = value
     for key in ("clock_period", "worst_slack", "total_negative_slack", "registers",
                 "worst_slack_from_registers"):
         if key not in summary:
             raise ReportError(f"timing summary has no {key} line")
     return summary
+
+
+# FAILING PATHS
+# Bits of one bus, and the flops that yosys names after them, are folded
+# into one named path with a count of endpoints.
+def bus_name(pin):
+    name = re.sub(r"\\", "", pin)
+    name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
+    name = re.sub(r"\[\d+\]", "[*]", name)
+    return re.sub(r"\$\d+", "", name)
+
+
+def parse_failing(text):
+    paths = {}
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) != 3 or not re.fullmatch(r"-?[\d.]+", fields[0]):
+            raise ReportError(f"failing path line not understood: {line}")
+        slack = float(fields[0])
+        key = (bus_name(fields[1]), bus_name(fields[2]))
+        worst, count = paths.get(key, (slack, 0))
+        paths[key] = (min(worst, slack), count + 1)
+    return sorted((worst, count, start, end) for (start, end), (worst, count) in paths.items())
 
 
 # UNIT OUTPUTS
@@ -148,34 +149,52 @@ def parse_boundary(text):
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Cell counts and worst setup paths per unit from make synth reports"
+        description="Cells and setup paths per unit from the make synth reports"
     )
-    parser.add_argument("--stat", required=True, type=pathlib.Path)
+    parser.add_argument("--stat", action="append", default=[], type=pathlib.Path)
     parser.add_argument("--timing", required=True, type=pathlib.Path)
-    parser.add_argument("--top", default="kok_vpu")
+    parser.add_argument("--top", default=BLOCK)
     arguments = parser.parse_args()
 
+    problems = []
     try:
-        modules, total, total_area = parse_stat(read(arguments.stat))
-        cells = cell_table(modules, total, total_area, arguments.top)
+        stats = {}
+        for path in arguments.stat:
+            if not path.is_file():
+                problems.append(f"no cell report {path}")
+                continue
+            stat = parse_stat(path)
+            stats[stat[0]] = stat
+        cells = cell_table(stats, arguments.top)
         summary = parse_summary(read(arguments.timing / "summary.rpt"))
+        problems += [f"no netlist {path}, linked as a black box"
+                     for path in summary["missing_netlist"]]
         setup_warnings = [line for line in read(arguments.timing / "check_setup.rpt").splitlines()
                           if line.strip()]
+        failing = parse_failing(read(arguments.timing / "failing.rpt"))
         groups = {}
-        for group in (UNITS if arguments.top == "kok_vpu" else []) + ["top"]:
+        for group in (UNITS if arguments.top == BLOCK else []) + ["top"]:
             groups[group] = parse_unit_report(read(arguments.timing / f"unit_{group}.rpt"), group)
         outputs = []
-        if arguments.top != "kok_vpu":
+        if arguments.top != BLOCK:
             outputs = parse_boundary(read(arguments.timing / "boundary.rpt"))
     except ReportError as error:
         print(f"timing_report: {error}", file=sys.stderr)
         return 1
 
-    # The cell report gives areas to three significant digits.
     print("Cells")
     print(f"  {'unit':<14} {'instances':>9} {'cells':>9} {'area um2':>10}")
+    total_cells = 0
+    total_area = 0.0
     for unit, instances, count, area in cells:
-        print(f"  {unit:<14} {instances!s:>9} {count:>9} {float(f'{area:.3g}'):>10.0f}")
+        if count is None:
+            print(f"  {unit:<14} {instances:>9} {'missing':>9} {'missing':>10}")
+            continue
+        total_cells += count
+        total_area += area
+        print(f"  {unit:<14} {instances:>9} {count:>9} {area:>10.0f}")
+    if len(cells) > 1:
+        print(f"  {'total':<14} {'':>9} {total_cells:>9} {total_area:>10.0f}")
 
     print()
     print(f"Setup at the slow corner, clock period {float(summary['clock_period']):.0f} ps")
@@ -216,15 +235,20 @@ def main():
     else:
         print("No constraint warnings from check_setup")
 
-    failing = [(slack, group, start, end) for group, (_, paths) in groups.items()
-               for slack, start, end in paths if slack < 0]
     print()
     if failing:
-        print("FAILING SETUP PATHS")
-        for slack, group, start, end in sorted(failing):
-            print(f"  {slack:>8.1f}  {group:<14} {start} -> {end}")
+        print("FAILING SETUP PATHS (worst slack in ps, endpoints, start -> end)")
+        for worst, count, start, end in failing:
+            print(f"  {worst:>8.1f} {count:>5}  {start} -> {end}")
     else:
         print("No failing setup paths")
+
+    if problems:
+        print()
+        print("INCOMPLETE")
+        for problem in problems:
+            print(f"  {problem}")
+        return 1
     return 0
 
 

@@ -18,6 +18,11 @@ export SYNTH_HDL_FRONTEND = slang
 # and the second over ten minutes, neither finishing. State encodings and
 # shared operators are chosen in the RTL.
 export SYNTH_ARGS = -noabc -nofsm -noshare
+# ABC maps with one delay-driven pass and then sizes and buffers. The flow's
+# default script repeats its restructuring five times and took over 15
+# minutes on the small line buffer's 70,000 gates, too long for every unit
+# of the large build in one run.
+export ABC_AREA = 1
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/keep_units.tcl
 export ADDER_MAP_FILE :=
 

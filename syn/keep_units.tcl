@@ -1,18 +1,30 @@
 # UNIT HIERARCHY
-# Units stay separate modules through synthesis so that their cells and
-# paths can be reported per unit. The frontend names every elaborated
-# module after its instance (kok_rob$kok_vpu.u_rob), and each lane is its
-# own specialization because of its lane index.
-set modules [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]
-foreach unit {kok_sequencer kok_rename kok_rob kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf} {
-  set kept 0
-  foreach module $modules {
-    if {$module eq $unit || [string match "$unit\$*" $module]} {
-      setattr -mod -set keep_hierarchy 1 $module
-      incr kept
+# The frontend names every elaborated module after its instance
+# (kok_rob$kok_vpu.u_rob). A unit synthesized alone is the design top and
+# keeps its own name. When the block is put together, every unit of the top
+# becomes a black box under its plain name, so the top netlist instantiates
+# the unit netlists. The lanes differ only in their lane index port, so all
+# of them map onto one kok_lane.
+set units {kok_sequencer kok_rename kok_rob kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf}
+
+if {$::env(DESIGN_NAME) eq "kok_vpu"} {
+  set modules [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]
+  foreach unit $units {
+    set members {}
+    foreach module $modules {
+      if {[string match "$unit\$kok_vpu.*" $module]} {
+        lappend members $module
+      }
     }
+    if {[llength $members] == 0} {
+      error "keep_units: no module for unit $unit"
+    }
+    foreach member $members {
+      yosys chtype -map $member $unit kok_vpu
+    }
+    yosys rename [lindex $members 0] $unit
+    yosys blackbox $unit
   }
-  if {$kept == 0 && $::env(DESIGN_NAME) eq "kok_vpu"} {
-    error "keep_units: no module for unit $unit"
-  }
+  # Drops the other lanes and every module below a unit.
+  yosys hierarchy -top kok_vpu
 }

@@ -1,14 +1,24 @@
-# Usage: sta -no_splash -exit syn/timing.tcl, with TIMING_LIBS, TIMING_NETLIST,
+# Usage: sta -no_splash -exit syn/timing.tcl, with TIMING_LIBS, TIMING_NETLISTS,
 # TIMING_TOP, TIMING_SDC and TIMING_REPORTS in the environment.
 
 # READ
+# A netlist that a failed synthesis did not write is listed in the summary,
+# and its instances are linked as black boxes so the other units are still
+# timed.
 if {[llength $::env(TIMING_LIBS)] == 0} {
   error "timing: no slow-corner libraries"
 }
 foreach library $::env(TIMING_LIBS) {
   read_liberty $library
 }
-read_verilog $::env(TIMING_NETLIST)
+set missing {}
+foreach netlist $::env(TIMING_NETLISTS) {
+  if {[file exists $netlist]} {
+    read_verilog $netlist
+  } else {
+    lappend missing $netlist
+  }
+}
 link_design $::env(TIMING_TOP)
 set pre_layout 1
 read_sdc $::env(TIMING_SDC)
@@ -17,6 +27,9 @@ file mkdir $reports
 
 # SUMMARY
 set channel [open $reports/summary.rpt w]
+foreach netlist $missing {
+  puts $channel "missing_netlist $netlist"
+}
 puts $channel "clock_period [get_property [get_clocks clk] period]"
 puts $channel "worst_slack [format %.1f [worst_slack -max]]"
 puts $channel "total_negative_slack [format %.1f [total_negative_slack -max]]"
@@ -32,10 +45,22 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end > $reports/worst_endpoints.rpt
 check_setup -verbose > $reports/check_setup.rpt
 
+# FAILING PATHS
+# The worst path to every endpoint with negative slack, one line each.
+set channel [open $reports/failing.rpt w]
+foreach path_end [find_timing_paths -path_delay max -slack_max 0 -group_path_count 1000000 \
+                    -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  set points [get_property $path_end points]
+  set start [get_full_name [get_property [lindex $points 0] pin]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts $channel "[format %.1f [get_property $path_end slack]] $start $end"
+}
+close $channel
+
 # ENDPOINTS BY UNIT
 # A path belongs to the unit that captures it. Lanes are one group over
-# all their instances, and flops left at the top level join the output
-# ports in the top group.
+# all their instances, and flops of the top level join the output ports in
+# the top group.
 set units {kok_sequencer kok_rename kok_rob kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf}
 foreach unit $units {
   set prefixes($unit) {}
