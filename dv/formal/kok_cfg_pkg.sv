@@ -3,7 +3,7 @@ package kok_cfg_pkg;
 
   localparam int unsigned VLEN = 256;
   localparam int unsigned LANES = 2;
-  localparam int unsigned PHYS_REGS = 40;
+  localparam int unsigned PHYS_REGS = 36;
   localparam int unsigned CHECKPOINTS = 2;
   localparam int unsigned ELEMS_PER_CYCLE = 1;
   localparam int unsigned UNIT_LINES_PER_CYCLE = 1;

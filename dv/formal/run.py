@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TIMEOUT = 1800
@@ -25,10 +26,28 @@ PROOFS = {
         "simulate": None,
         "sim_sources": [],
     },
+    "rename": {
+        "sby": "dv/formal/rename/kok_rename.sby",
+        "tasks": ["bmc", "cover"],
+        "simulate": None,
+        "sim_sources": [],
+    },
+    "wait": {
+        "sby": "dv/formal/wait/kok_lbuf_wait.sby",
+        "tasks": ["prove", "cover"],
+        "simulate": None,
+        "sim_sources": [],
+    },
+    "stq": {
+        "sby": "dv/formal/stq/kok_vlsu_stq.sby",
+        "tasks": ["bmc", "cover"],
+        "simulate": None,
+        "sim_sources": [],
+    },
 }
 
 # Deliberate test bugs: each is written into a copy of one design file and
-# must make its proof fail.
+# must make its proof fail. None of them is a switch in the design.
 PLANTED = [
     ("fifo", "prove", "pointer-skips-wrap", "rtl/common/kok_fifo.sv",
      "return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;",
@@ -39,6 +58,15 @@ PLANTED = [
     ("mshr", "bmc", "join-ignores-line", "rtl/lbuf/kok_lbuf_mshr.sv",
      "join_match[i]  = valid[i] && open[i] && (line[i] == lookup_line);",
      "join_match[i]  = valid[i] && open[i] && (line[i] != lookup_line);"),
+    ("rename", "bmc", "restore-keeps-squashed", "rtl/rename/kok_rename.sv",
+     "draining  <= (draining & ~drained) | release_set | reclaim_set;",
+     "draining  <= (draining & ~drained) | release_set;"),
+    ("wait", "prove", "replay-lowest-slot", "rtl/lbuf/kok_lbuf_wait.sv",
+     "assign replay_slot = encode(pick_onehot[0]);",
+     "assign replay_slot = encode(lowest(ready));"),
+    ("stq", "bmc", "filter-keeps-older-store", "rtl/vlsu/kok_vlsu_stq.sv",
+     "f_last[push_match_idx]  <= sq_push;",
+     "f_last[push_match_idx]  <= f_last[push_match_idx];"),
 ]
 
 
@@ -91,16 +119,37 @@ def simulate(name, proof, out):
     return run.returncode == 0 and "formal-sim:" in text and "Assertion failed" not in text, text
 
 
+def planted_run(root, out, proof, task, label, path, old, new):
+    copy = out / f"bug-{label}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    for source in sby_files(proof["sby"]) + [proof["sby"]]:
+        (copy / source).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy(root / source, copy / source)
+    target = copy / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return None
+    target.write_text(text.replace(old, new))
+    status, _ = run_sby(copy, proof["sby"], task, copy / "run")
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs and their deliberate bugs.")
     parser.add_argument("out", type=Path)
     parser.add_argument("--proofs", nargs="*", default=None)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("FORMAL_JOBS", "2")))
     args = parser.parse_args()
 
     root = Path.cwd()
     out = args.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
     names = args.proofs or list(PROOFS)
+    for name in names:
+        if name not in PROOFS:
+            print(f"FAIL   unknown proof {name}")
+            sys.exit(1)
     passed, failed = 0, 0
 
     def report(ok, text):
@@ -109,44 +158,51 @@ def main():
         failed += not ok
         print(f"{'PASS' if ok else 'FAIL'}   {text}", flush=True)
 
+    # Every check is started at once on the pool, and the results are
+    # reported in a fixed order.
+    pool = ThreadPoolExecutor(max_workers=max(1, args.jobs))
+    checks = []
+
     # PROOFS
     for name in names:
         proof = PROOFS[name]
         for task in proof["tasks"]:
-            mode, depth = sby_options(proof["sby"], task)
-            status, log = run_sby(root, proof["sby"], task, out / name)
-            bound = "unbounded" if mode == "prove" else f"depth {depth}"
-            report(status == "PASS", f"{name} {task} ({mode}, {bound}): {status}")
-            if status != "PASS":
-                print("\n".join(log.splitlines()[-15:]))
+            checks.append(("proof", name, task, pool.submit(run_sby, root, proof["sby"], task, out / name)))
 
     # SIMULATION OF THE SAME PROPERTIES
         if proof["simulate"]:
-            ok, log = simulate(name, proof, out)
-            report(ok, f"{name} in Verilator, 200000 random cycles")
-            if not ok:
-                print(log[-2000:])
+            checks.append(("simulate", name, None, pool.submit(simulate, name, proof, out)))
 
     # DELIBERATE BUGS
     for name, task, label, path, old, new in PLANTED:
         if name not in names:
             continue
-        proof = PROOFS[name]
-        copy = out / f"bug-{label}"
-        if copy.exists():
-            shutil.rmtree(copy)
-        for source in sby_files(proof["sby"]) + [proof["sby"]]:
-            (copy / source).parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy(root / source, copy / source)
-        target = copy / path
-        text = target.read_text()
-        if text.count(old) != 1:
-            report(False, f"{name} bug {label}: its line is not found once in {path}")
-            continue
-        target.write_text(text.replace(old, new))
-        status, _ = run_sby(copy, proof["sby"], task, copy / "run")
-        report(status == "FAIL", f"{name} bug {label} caught by {task}: {status}")
+        checks.append(("planted", name, (task, label, path),
+                       pool.submit(planted_run, root, out, PROOFS[name], task, label, path, old, new)))
 
+    for kind, name, detail, future in checks:
+        proof = PROOFS[name]
+        if kind == "proof":
+            status, log = future.result()
+            mode, depth = sby_options(proof["sby"], detail)
+            bound = "unbounded" if mode == "prove" else f"depth {depth}"
+            report(status == "PASS", f"{name} {detail} ({mode}, {bound}): {status}")
+            if status != "PASS":
+                print("\n".join(log.splitlines()[-15:]))
+        elif kind == "simulate":
+            ok, log = future.result()
+            report(ok, f"{name} in Verilator, 200000 random cycles")
+            if not ok:
+                print(log[-2000:])
+        else:
+            task, label, path = detail
+            status = future.result()
+            if status is None:
+                report(False, f"{name} bug {label}: its line is not found once in {path}")
+            else:
+                report(status == "FAIL", f"{name} bug {label} caught by {task}: {status}")
+
+    pool.shutdown()
     print(f"formal: {passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

@@ -48,7 +48,18 @@ module kok_lbuf_check
     input logic [            TRACE_SLOTS-1:0] trace_valid,
     input logic [          2*TRACE_SLOTS-1:0] trace_kind,
     input logic [TRACE_SLOTS*LINE_ADDR_W-1:0] trace_line,
-    input logic [           BUFFER_LINES-1:0] line_valid
+    input logic [           BUFFER_LINES-1:0] line_valid,
+
+    // ANSWER BOUNDS
+    input logic [        WAIT_ENTRIES-1:0] wait_ready,
+    input logic                            replay_take,
+    input logic [$clog2(WAIT_ENTRIES)-1:0] replay_slot,
+    input logic                            mshr_alloc,
+    input logic [            AXI_ID_W-1:0] mshr_alloc_id,
+    input logic                            mshr_done_push,
+    input logic [            AXI_ID_W-1:0] mshr_done_id,
+    input logic                            done_pop,
+    input logic [            AXI_ID_W-1:0] done_id
 );
 
   localparam int unsigned WRITE_SLOTS = WRITES_OUTSTANDING + 8;  // AW ahead of B
@@ -261,6 +272,65 @@ module kok_lbuf_check
   a_pinned_fill_done :
   assert property (@(posedge clk) disable iff (rst) fill_pinned |-> !fill_take && !install_left);
 
+  // ANSWER BOUNDS
+  // The bounds are those proved by the wait buffer and MSHR proofs. A ready
+  // wait buffer entry sees at most five replays of other entries before its
+  // own. An allocated ID sees at most one other AR handshake before its own,
+  // and a completed ID at most READ_IDS - 1 other completions taken.
+  localparam int unsigned WAIT_BOUND = 5;
+  localparam int unsigned DONE_W = $clog2(READ_IDS + 1);
+  localparam logic [DONE_W-1:0] DONE_BOUND = DONE_W'(READ_IDS - 1);
+
+  logic [2:0] wait_passed[WAIT_ENTRIES];
+  logic [READ_IDS-1:0] ar_queued;
+  logic [READ_IDS-1:0] completion_queued;
+  logic [1:0] ar_passed[READ_IDS];
+  logic [DONE_W-1:0] done_passed[READ_IDS];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < WAIT_ENTRIES; i++) begin
+      if (rst || !wait_ready[i]) wait_passed[i] <= '0;
+      else if (replay_take && replay_slot != ($clog2(WAIT_ENTRIES))'(i) && wait_passed[i] != '1)
+        wait_passed[i] <= wait_passed[i] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ar_queued <= '0;
+      completion_queued <= '0;
+    end else begin
+      if (axi_arvalid && axi_arready) ar_queued[axi_arid] <= 1'b0;
+      if (mshr_alloc) ar_queued[mshr_alloc_id] <= 1'b1;
+      if (done_pop) completion_queued[done_id] <= 1'b0;
+      if (mshr_done_push) completion_queued[mshr_done_id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < READ_IDS; i++) begin
+      if (rst || !ar_queued[i]) ar_passed[i] <= '0;
+      else if (axi_arvalid && axi_arready && axi_arid != AXI_ID_W'(i) && ar_passed[i] != '1)
+        ar_passed[i] <= ar_passed[i] + 1'b1;
+      if (rst || !completion_queued[i]) done_passed[i] <= '0;
+      else if (done_pop && done_id != AXI_ID_W'(i) && done_passed[i] != '1)
+        done_passed[i] <= done_passed[i] + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < WAIT_ENTRIES; i++) begin : g_wait_bound
+    a_wait_replay_bound :
+    assert property (@(posedge clk) disable iff (rst) wait_passed[i] <= 3'(WAIT_BOUND));
+  end
+
+  for (genvar i = 0; i < READ_IDS; i++) begin : g_mshr_bound
+    a_ar_bound :
+    assert property (@(posedge clk) disable iff (rst) ar_passed[i] <= 2'd1);
+
+    a_done_bound :
+    assert property (@(posedge clk) disable iff (rst) done_passed[i] <= DONE_BOUND);
+  end
+
 endmodule
 
 bind kok_lbuf kok_lbuf_check #(
@@ -305,5 +375,14 @@ bind kok_lbuf kok_lbuf_check #(
     .trace_valid    (trace_valid),
     .trace_kind     (trace_kind),
     .trace_line     (trace_line),
-    .line_valid     (u_lines.valid)
+    .line_valid     (u_lines.valid),
+    .wait_ready     (u_wait.ready),
+    .replay_take    (replay_take),
+    .replay_slot    (replay_slot),
+    .mshr_alloc     (alloc_valid),
+    .mshr_alloc_id  (u_mshr.free_id),
+    .mshr_done_push (u_mshr.r_q && u_mshr.r_last),
+    .mshr_done_id   (u_mshr.r_id_q),
+    .done_pop       (done_pop),
+    .done_id        (done_id)
 );

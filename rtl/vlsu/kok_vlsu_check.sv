@@ -1,6 +1,7 @@
 // Port handshake, translation and load tag assertions of the load-store unit.
 module kok_vlsu_check
   import kok_pkg::*;
+  import kok_vlsu_pkg::*;
 (
     input logic clk,
     input logic rst,
@@ -49,7 +50,21 @@ module kok_vlsu_check
 
     input logic vlsu_idle,
     input logic loads_pending,
-    input logic stores_pending
+    input logic stores_pending,
+
+    // STORE ORDER
+    input logic [UNIT_LINES_PER_CYCLE-1:0] load_line_valid,
+    input logic                            store_push,
+    input logic [            SQ_PTR_W-1:0] store_push_ptr,
+    input logic [         LINE_ADDR_W-1:0] store_push_line,
+    input logic [          LINE_BYTES-1:0] store_push_bytes,
+    input logic [            SQ_PTR_W-1:0] store_retire_ptr,
+    input logic [            SQ_PTR_W-1:0] store_drain_ptr,
+    input logic                            store_skip,
+    input logic [         LINE_ADDR_W-1:0] probe_line      [UNIT_LINES_PER_CYCLE],
+    input logic [          LINE_BYTES-1:0] probe_bytes     [UNIT_LINES_PER_CYCLE],
+    input logic                            probe_wait      [UNIT_LINES_PER_CYCLE],
+    input logic [            SQ_PTR_W-1:0] probe_store     [UNIT_LINES_PER_CYCLE]
 );
 
   logic                 squash_q;
@@ -163,6 +178,68 @@ module kok_vlsu_check
   assert property (@(posedge clk) disable iff (rst)
       vlsu_idle |-> !loads_pending && !stores_pending && tags_out == '0);
 
+  // STORE ORDER
+  // The properties of the store queue proof, over every store line held. A
+  // load line that overlaps a held store line waits for it or a younger
+  // one, and each held line is written exactly once, in queue order, within
+  // its own bytes, unless all its bytes were trimmed.
+  logic [LINE_ADDR_W-1:0] held_line[STORE_QUEUE];
+  logic [LINE_BYTES-1:0] held_bytes[STORE_QUEUE];
+  logic [STORE_QUEUE-1:0] held_sent;
+  logic [UNIT_LINES_PER_CYCLE-1:0] load_passes_store;
+  logic [SQ_IDX_W-1:0] drain_idx;
+  logic [SQ_IDX_W-1:0] retire_idx;
+  logic store_write;
+
+  assign drain_idx   = store_drain_ptr[SQ_IDX_W-1:0];
+  assign retire_idx  = store_retire_ptr[SQ_IDX_W-1:0];
+  assign store_write = st_valid && st_ready;
+
+  always_ff @(posedge clk) begin
+    if (store_push) begin
+      held_line[store_push_ptr[SQ_IDX_W-1:0]]  <= store_push_line;
+      held_bytes[store_push_ptr[SQ_IDX_W-1:0]] <= store_push_bytes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_sent <= '0;
+    end else begin
+      if (store_write || store_skip) held_sent[drain_idx] <= 1'b1;
+      if (store_push) held_sent[store_push_ptr[SQ_IDX_W-1:0]] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    load_passes_store = '0;
+    for (int unsigned k = 0; k < UNIT_LINES_PER_CYCLE; k++) begin
+      for (int unsigned e = 0; e < STORE_QUEUE; e++) begin
+        if (load_line_valid[k] && !squash && SQ_PTR_W'(e) < store_push_ptr - store_retire_ptr
+            && held_line[SQ_IDX_W'(store_retire_ptr+SQ_PTR_W'(e))] == probe_line[k]
+            && (held_bytes[SQ_IDX_W'(store_retire_ptr+SQ_PTR_W'(e))] & probe_bytes[k]) != '0
+            && !(probe_wait[k] && (probe_store[k] - store_retire_ptr) >= SQ_PTR_W'(e))) begin
+          load_passes_store[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_load_waits_for_store :
+  assert property (@(posedge clk) disable iff (rst) load_passes_store == '0);
+
+  a_store_written_once :
+  assert property (@(posedge clk) disable iff (rst)
+      store_write |-> !held_sent[drain_idx] && store_drain_ptr != store_push_ptr);
+
+  a_store_in_queue_order :
+  assert property (@(posedge clk) disable iff (rst)
+      store_write |-> st_line == held_line[drain_idx] && (st_strb & ~held_bytes[drain_idx]) == '0);
+
+  a_store_retires_written :
+  assert property (@(posedge clk) disable iff (rst)
+      store_retire_ptr != store_drain_ptr |-> held_sent[retire_idx]);
+
 endmodule
 
 bind kok_vlsu kok_vlsu_check u_vlsu_check (
@@ -206,5 +283,17 @@ bind kok_vlsu kok_vlsu_check u_vlsu_check (
     .mmu_flush_ready    (mmu_flush_ready),
     .vlsu_idle          (ctrl.vlsu_idle),
     .loads_pending      (status_loads_pending),
-    .stores_pending     (status_stores_pending)
+    .stores_pending     (status_stores_pending),
+    .load_line_valid    (line_valid & {K{!line_store}}),
+    .store_push         (u_stq.push),
+    .store_push_ptr     (u_stq.sq_push),
+    .store_push_line    (line[0].line),
+    .store_push_bytes   (line[0].bytes),
+    .store_retire_ptr   (u_stq.sq_retire),
+    .store_drain_ptr    (u_stq.sq_drain),
+    .store_skip         (u_stq.s_skip),
+    .probe_line         (probe_line),
+    .probe_bytes        (probe_bytes),
+    .probe_wait         (probe_wait),
+    .probe_store        (probe_store)
 );

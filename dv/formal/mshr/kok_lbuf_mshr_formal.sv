@@ -217,6 +217,56 @@ module kok_lbuf_mshr_formal
     end
   end
 
+  // ANSWER BOUNDS
+  // An allocated ID waits for at most one other AR handshake, because the AR
+  // queue holds two, and a completed ID waits for at most READ_IDS - 1 other
+  // completions to be taken, because the completion queue is in order.
+  logic [READ_IDS-1:0] ar_queued;
+  logic [1:0] ar_passed[READ_IDS];
+  logic [2:0] done_passed[READ_IDS];
+  logic ar_bound_held;
+  logic done_bound_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ar_queued <= '0;
+    end else begin
+      if (axi_arvalid && axi_arready) ar_queued[axi_arid] <= 1'b0;
+      if (alloc_valid) ar_queued[free_id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < READ_IDS; i++) begin
+      if (rst || !ar_queued[i]) begin
+        ar_passed[i] <= '0;
+      end else if (axi_arvalid && axi_arready && axi_arid != AXI_ID_W'(i) && ar_passed[i] != '1) begin
+        ar_passed[i] <= ar_passed[i] + 1'b1;
+      end
+      if (rst || !completed[i]) begin
+        done_passed[i] <= '0;
+      end else if (done_pop && done_id != AXI_ID_W'(i) && done_passed[i] != '1) begin
+        done_passed[i] <= done_passed[i] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ar_bound_held = 1'b1;
+    done_bound_held = 1'b1;
+    for (int i = 0; i < READ_IDS; i++) begin
+      if (ar_passed[i] > 2'd1) ar_bound_held = 1'b0;
+      if (done_passed[i] > 3'(READ_IDS - 1)) done_bound_held = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (started && !rst) begin
+      a_ar_bound : assert (ar_bound_held);
+      a_done_bound : assert (done_bound_held);
+    end
+  end
+
   // REACHED STATES
   always_comb begin
     if (started && !rst) begin
