@@ -169,8 +169,8 @@ module kok_lbuf_mshr_formal
 
   always_comb begin
     for (int i = 0; i < READ_IDS; i++) begin
-      beats_left[i] = requested[i] && !(r_valid_q && r_id_q == AXI_ID_W'(i)
-                                        && beats[i] == $bits(beats[0])'(BEATS - 1));
+      beats_left[i] = requested[i] &&
+          !(r_valid_q && r_id_q == AXI_ID_W'(i) && beats[i] == $bits(beats[0])'(BEATS - 1));
     end
   end
 
@@ -252,7 +252,7 @@ module kok_lbuf_mshr_formal
   end
 
   always_comb begin
-    ar_bound_held = 1'b1;
+    ar_bound_held   = 1'b1;
     done_bound_held = 1'b1;
     for (int i = 0; i < READ_IDS; i++) begin
       if (ar_passed[i] > 2'd1) ar_bound_held = 1'b0;

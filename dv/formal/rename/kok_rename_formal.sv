@@ -4,32 +4,30 @@ module kok_rename_formal
 #(
     parameter int unsigned ROB_SIZE = 4,
     parameter int unsigned INSN_UOPS = 2,
-    parameter int unsigned DST_W = 2,
-    parameter bit FAULTS = 1'b1
+    parameter int unsigned DST_W = 2
 ) (
-    input logic                   clk,
-    input logic                   free_rst,
-    input logic                   offer,
-    input logic [            1:0] offer_kind,
-    input logic                   offer_last,
-    input logic                   offer_dst_valid,
-    input logic                   offer_chain,
-    input logic [      DST_W-1:0] offer_dst,
-    input logic                   rob_room,
-    input logic [     QUEUES-1:0] queue_ready,
+    input logic                    clk,
+    input logic                    free_rst,
+    input logic                    offer,
+    input logic [             1:0] offer_kind,
+    input logic                    offer_last,
+    input logic                    offer_dst_valid,
+    input logic                    offer_chain,
+    input logic [       DST_W-1:0] offer_dst,
+    input logic                    rob_room,
+    input logic [      QUEUES-1:0] queue_ready,
     input logic [COMMIT_WIDTH-1:0] commit_try,
     input logic [COMMIT_WIDTH-1:0] fault_try,
-    input logic                   squash_try,
-    input logic                   issue_busy,
-    input logic                   vlsu_busy,
-    input logic [     PREG_W-1:0] free_watched
+    input logic                    squash_try,
+    input logic                    issue_busy,
+    input logic                    vlsu_busy,
+    input logic [      PREG_W-1:0] free_watched
 );
 
   localparam int unsigned SLOT_W = $clog2(ROB_SIZE);
   localparam int unsigned POS_W = SLOT_W + 1;
 
   typedef logic [PREG_W-1:0] preg_t;
-  typedef logic [PHYS_REGS-1:0] preg_set_t;
 
   logic started;
   logic rst;
@@ -76,9 +74,9 @@ module kok_rename_formal
   logic fire;
   logic squash;
 
-  assign kind = open ? open_kind : offer_kind;
+  assign kind  = open ? open_kind : offer_kind;
   assign index = open ? open_index : '0;
-  assign last = offer_last || index == UOP_IDX_W'(INSN_UOPS - 1);
+  assign last  = offer_last || index == UOP_IDX_W'(INSN_UOPS - 1);
   assign chain = (open ? open_chain : offer_chain) && kind == 2'd0;
 
   always_comb begin
@@ -134,17 +132,17 @@ module kok_rename_formal
   logic [1:0] commits;
   logic alloc;
 
-  assign count = tail - head;
+  assign count  = tail - head;
   assign squash = fault_pending && squash_try && !rst;
-  assign alloc = u_alloc.valid && u_alloc.ready;
+  assign alloc  = u_alloc.valid && u_alloc.ready;
 
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) slot[k] = SLOT_W'(head + POS_W'(k));
     commit_valid[0] = commit_try[0] && count != '0 && !e_open[slot[0]] && !fault_pending && !rst;
-    fault[0] = FAULTS && commit_valid[0] && e_mem_last[slot[0]] && fault_try[0];
+    fault[0] = commit_valid[0] && e_mem_last[slot[0]] && fault_try[0];
     commit_valid[1] = commit_valid[0] && !fault[0] && commit_try[1] && count > POS_W'(1)
         && !e_open[slot[1]];
-    fault[1] = FAULTS && commit_valid[1] && e_mem_last[slot[1]] && fault_try[1];
+    fault[1] = commit_valid[1] && e_mem_last[slot[1]] && fault_try[1];
     commits = 2'(commit_valid[0]) + 2'(commit_valid[1]);
   end
 
@@ -163,7 +161,8 @@ module kok_rename_formal
   assign u_alloc.ready = rob_room && count < POS_W'(ROB_SIZE) && !squash;
   assign u_alloc.rob_idx = ROB_IDX_W'(tail[SLOT_W-1:0]);
   assign u_issue.queue_ready = queue_ready;
-    // Every register is held back or let go together, which keeps the proof
+
+  // Every register is held back or let go together, which keeps the proof
   // small. Which registers drain first does not change the partition.
   assign u_preg.issue_busy = {PHYS_REGS{issue_busy}};
   assign u_preg.vlsu_busy = {PHYS_REGS{vlsu_busy}};
@@ -267,7 +266,8 @@ module kok_rename_formal
     if (started && !rst) begin
       c_restore_with_younger : cover (squash && count != '0);
       c_free_list_empty : cover (u_rename.free_regs == '0 && u_rename.draining[watched]);
-      c_chain_commit : cover (commit_valid[0] && e_dst[slot[0]] && !e_open[slot[0]]
+      c_chain_commit :
+      cover (commit_valid[0] && e_dst[slot[0]] && !e_open[slot[0]]
                               && commit_valid[1] && e_prelease[slot[1]] == e_pdst[slot[0]]);
     end
   end

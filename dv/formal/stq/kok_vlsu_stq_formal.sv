@@ -5,23 +5,23 @@ module kok_vlsu_stq_formal
 #(
     parameter int unsigned LINE_CHOICE_W = 2
 ) (
-    input logic                       clk,
-    input logic                       free_rst,
-    input logic                       start_try,
-    input logic [         PREG_W-1:0] start_pdata,
-    input logic [  LINE_OFFSET_W-1:0] start_offset,
-    input logic                       emit_try,
-    input logic [  LINE_CHOICE_W-1:0] emit_line,
-    input logic                       end_try,
-    input logic [                1:0] commit_try,
-    input logic                       squash_try,
-    input logic                       drain_rd_ready,
-    input logic [           DLEN-1:0] drain_data,
-    input logic                       st_ready,
-    input logic                       ack_try,
-    input logic [  LINE_CHOICE_W-1:0] probe_line,
-    input logic [     LINE_BYTES-1:0] probe_bytes,
-    input logic [                1:0] track_try
+    input logic                     clk,
+    input logic                     free_rst,
+    input logic                     start_try,
+    input logic [       PREG_W-1:0] start_pdata,
+    input logic [LINE_OFFSET_W-1:0] start_offset,
+    input logic                     emit_try,
+    input logic [LINE_CHOICE_W-1:0] emit_line,
+    input logic                     end_try,
+    input logic [              1:0] commit_try,
+    input logic                     squash_try,
+    input logic                     drain_rd_ready,
+    input logic [         DLEN-1:0] drain_data,
+    input logic                     st_ready,
+    input logic                     ack_try,
+    input logic [LINE_CHOICE_W-1:0] probe_line,
+    input logic [   LINE_BYTES-1:0] probe_bytes,
+    input logic [              1:0] track_try
 );
 
   localparam int unsigned K = UNIT_LINES_PER_CYCLE;
@@ -157,7 +157,7 @@ module kok_vlsu_stq_formal
   logic ack_valid;
   logic [4:0] acks_owed;
 
-  assign st_fire = st_valid && st_ready;
+  assign st_fire   = st_valid && st_ready;
   assign ack_valid = ack_try && acks_owed != '0;
 
   always_ff @(posedge clk) begin

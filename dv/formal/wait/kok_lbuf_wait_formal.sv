@@ -2,9 +2,9 @@
 module kok_lbuf_wait_formal
   import kok_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 4,
-    parameter int unsigned BOUND = 5,
-    localparam int unsigned SLOT_W = $clog2(ENTRIES)
+    parameter  int unsigned ENTRIES = 4,
+    parameter  int unsigned BOUND   = 5,
+    localparam int unsigned SLOT_W  = $clog2(ENTRIES)
 ) (
     input logic                   clk,
     input logic                   free_rst,
@@ -48,19 +48,19 @@ module kok_lbuf_wait_formal
   logic [1:0] replay_request;
 
   always_comb begin
-    look_go = 1'b0;
+    look_go   = 1'b0;
     look_park = 1'b0;
     if (look_valid && look_replay) begin
       look_park = !mshr_ready && look_choice;
-      look_go = !look_park;
+      look_go   = !look_park;
     end else if (look_valid) begin
-      look_go = look_choice;
+      look_go   = look_choice;
       look_park = !look_choice && room;
     end
   end
 
   assign look_advance = !look_valid || look_go || look_park;
-  assign replay_take = look_advance && replay_valid;
+  assign replay_take  = look_advance && replay_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
