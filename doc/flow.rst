@@ -440,41 +440,71 @@ Formal
 ------
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of each
-``.sby`` file with SymbiYosys from the repository root into
-``build/$(BUILD)/formal``. A harness reads the design files with
-``read_slang -D FORMAL`` and drives the block from free top-level inputs,
-which the solver chooses in every cycle. Reset is forced in the first cycle
-only. Proofs that need the block's package use ``dv/formal/kok_cfg_pkg.sv``
-in place of a build's configuration, which shrinks the sizes (four read IDs,
-eight load tags) so that the solvers finish.
+``.sby`` file, and every deliberate test bug, with SymbiYosys from the
+repository root into ``build/$(BUILD)/formal``. Two checks run at a time
+(``FORMAL_JOBS``), and the results are printed in a fixed order. A harness
+reads the design files with ``read_slang -D FORMAL`` and drives the block
+from free top-level inputs, which the solver chooses in every cycle. Reset
+is forced in the first cycle and may come again in any later one. Proofs
+that need the block's package use ``dv/formal/kok_cfg_pkg.sv`` in place of a
+build's configuration, which shrinks the sizes so that the solvers finish:
+36 physical registers, two checkpoints, four read IDs, eight load tags, an
+eight-entry store address queue and four store filter lines.
 
-Yosys takes immediate assertions and assumptions only, so each harness
-states its properties as immediate assertions under ``FORMAL``. The FIFO
-harness also states them as concurrent assertions in its other branch, draws
-its inputs at random, and runs for 200,000 cycles in Verilator with the
-FIFO's own checker bound. The MSHR harness constrains its inputs to the line
-buffer's rules with assumptions, so it runs only in the proof. Its exclusive
-ownership property is also a concurrent assertion of the MSHR checker
-(``a_open_lines_distinct``), which runs in every line buffer and top-level
-test.
-
-Each proof has deliberate test bugs in ``dv/formal/run.py``. Each is written
-into a copy of the design file, and the named task must fail on it. These
-are test bugs, never switches in the design. The installed ``yosys-witness``
-cannot convert a counterexample of the PDR engine, and SymbiYosys then ends
-the task in an error rather than a failure. The FIFO's ``prove`` task
-therefore sets ``aigsmt none``, which skips the conversion, so a PDR
-counterexample ends the task as a failure without a trace. The ``bmc`` task
-of the same file gives a trace.
+Each harness lets the inputs do only what the unit's neighbours may do at
+its ports, and models those neighbours where a rule spans several cycles.
+Some harnesses narrow the inputs further to keep the proof small, as listed
+under Environments below. Yosys takes immediate assertions and assumptions only, so each
+harness states its properties as immediate assertions under ``FORMAL``. Each
+property is also a concurrent assertion of the unit's bound checker, which
+runs in every Verilator test of that unit and at the top level:
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 36 20 30
+   :widths: 16 42 42
+
+   * - Proof
+     - Harness assertion
+     - Checker assertion
+   * - ``fifo``
+     - ``a_count``, ``a_ready``, ``a_valid``, ``a_data``
+     - the same, as concurrent assertions of the harness itself, simulated
+       for 200,000 random cycles with ``kok_fifo_check`` bound
+   * - ``mshr``
+     - ``a_open_distinct``
+     - ``kok_lbuf_mshr_check``: ``a_open_lines_distinct``
+   * - ``mshr``
+     - ``a_ar_bound``, ``a_done_bound``
+     - ``kok_lbuf_check``: ``a_ar_bound``, ``a_done_bound``, for every ID
+   * - ``rename``
+     - ``a_partition``, ``a_map_distinct``, ``a_no_double_allocate``
+     - ``kok_rename_check``: ``a_conservation``, ``a_map_distinct``,
+       ``a_no_double_allocate``, over every register and a shadow of all 32
+       reorder buffer entries
+   * - ``wait``
+     - ``a_replay_bound``
+     - ``kok_lbuf_check``: ``a_wait_replay_bound``, for every entry
+   * - ``stq``
+     - ``a_load_waits``
+     - ``kok_vlsu_check``: ``a_load_waits_for_store``, over every store line
+       held
+   * - ``stq``
+     - ``a_written_once``, ``a_strobes``, ``a_in_order``
+     - ``kok_vlsu_check``: ``a_store_written_once``,
+       ``a_store_in_queue_order``, ``a_store_retires_written``, over every
+       store line held
+
+The checker assertions cover more than the proofs do, since they see every
+register, entry and store line, and every kind of access the tests make.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 22 26
 
    * - Proof
      - Properties
      - Mode
-     - Deliberate bug
+     - Deliberate test bug
    * - ``fifo``
      - ``kok_fifo`` at WIDTH 4 and DEPTH 3 (a depth that is not a power of
        two) against a reference queue: every pushed entry pops exactly once
@@ -488,10 +518,51 @@ of the same file gives a trace.
      - ``kok_lbuf_mshr`` with four read IDs: no two entries open for joins
        hold one line, the valid entries are exactly the IDs the harness saw
        allocated and not released, an AR never names an ID that is in use,
-       the completion queue holds exactly the IDs whose last beat arrived,
-       and it is never full when a last beat arrives
+       the completion queue holds exactly the IDs whose last beat arrived
+       and is never full when a last beat arrives, an allocated ID is sent
+       on AR after at most one AR handshake of another ID, and a completed ID
+       is offered after at most three completions of other IDs are taken
      - bounded, ``abc bmc3`` to depth 16, and a cover run to depth 16
      - the join match compares lines with ``!=``
+   * - ``rename``
+     - ``kok_rename`` against a four-entry reorder buffer model: every
+       physical register is exactly one of free, mapped, draining, or held
+       by a live entry as its destination or the register it releases, map
+       entries are distinct, and no register is the destination of two live
+       entries. The register checked is chosen by the solver at reset. In
+       the cycle after a restore the mapped set is the checkpoint being
+       written
+     - bounded, ``abc bmc3`` to depth 7, and a cover run to depth 10
+     - a restore does not put the squashed registers into the draining set
+   * - ``wait``
+     - ``kok_lbuf_wait`` with four entries behind a model of the lookup
+       stage: while an entry can be replayed, at most five replays of other
+       entries are taken before its own, and a replay is only taken for an
+       entry that can be replayed
+     - ``prove`` with ABC PDR, unbounded, and a cover run to depth 20
+     - the replay choice ignores the wake condition and takes the oldest
+       entry that is not in flight
+   * - ``stq``
+     - ``kok_vlsu_stq`` for two store lines chosen by the solver, the second
+       younger: a load line that overlaps one of them is told to wait for
+       it or a younger store, each is written exactly once with its own
+       strobes before it retires and never once squashed, and the older is
+       written first
+     - bounded, ``abc bmc3`` to depth 12, and a cover run to depth 20
+     - a store line that joins a filter line leaves the line's youngest
+       store unchanged
+
+The deliberate test bugs are listed in ``dv/formal/run.py``. Each is written
+into a copy of the design file, and the named task must fail on it. They are
+test bugs, never switches in the design. The installed ``yosys-witness``
+cannot convert a counterexample of the PDR engine, and SymbiYosys then ends
+the task in an error rather than a failure. The ``prove`` tasks therefore set
+``aigsmt none``, which skips the conversion, so a PDR counterexample ends the
+task as a failure without a trace. A ``bmc`` task of the same harness gives
+a trace when one is needed.
+
+Environments
+~~~~~~~~~~~~
 
 The MSHR environment assumes what the line buffer guarantees: an indexed
 request allocates only when no open entry holds its line, a join names a
@@ -500,40 +571,108 @@ the AR queue, R beats come only for IDs whose AR was sent, the completion
 queue is popped only when it holds an entry, and only a popped ID is
 released. The line address that allocates is the one looked up.
 
-``make formal BUILD=small`` passed all nine of its checks on cores 2 to 7
-of the shared machine, in two runs: the whole target before the pointer bug
-was planted again (eight checks, 7 min 3 s, 1 min 55 s of processor time)
-and the FIFO proof alone after it (six checks). It now runs in CI.
+The rename environment plays the sequencer and the reorder buffer:
+
+- Instructions have one or two micro-ops, numbered from zero with the first
+  and last flags set. A chain instruction writes one register through chain
+  micro-ops, and any other instruction writes consecutive registers from a
+  base of 0 to 3, so no two micro-ops of an instruction map the same
+  register. A memory instruction takes a checkpoint.
+- The reorder buffer model allocates while it has room, commits in order up
+  to two entries a cycle, and never commits an entry whose instruction's
+  last micro-op has not been renamed. Each commit slot carries the release
+  and checkpoint that rename gave the entry.
+- A fault is taken at the commit of the last micro-op of a memory
+  instruction, which then keeps its checkpoint. Nothing commits after it,
+  and the squash with the restore of that checkpoint comes in any later
+  cycle, while younger micro-ops may still be renamed.
+- Both busy vectors are all set or all clear in a cycle, which keeps the
+  proof small. The order in which registers drain does not change the
+  partition. The queue ready bits are free.
+
+The wait buffer environment models the lookup stage of the line buffer. The
+stage holds one request and takes a replay in every cycle in which it can
+advance and an entry is ready. A replayed request finishes, unless it needs
+an MSHR and none is ready in that cycle, and then returns to its own slot. A
+new request finishes, steps aside when there is room, or holds the stage.
+Write acknowledgements and MSHR readiness are free. The bound counts replays
+of other entries, not cycles, because the stage can be held by a new request
+that has nowhere to wait. The count starts again when the entry stops being
+ready, for example when the MSHRs it waits for are taken.
+
+The bound rests on two rules: a replay goes ahead of a new request, and a
+replayed request that must wait again is out of the choice for the cycle it
+spends in the lookup stage. It does not rest on the age order, because the
+proof also passes with the lowest ready slot taken first. The age order
+keeps MSHR waiters fair to one another, which the proof does not cover.
+
+The store queue environment plays generation, the reorder buffer, the
+register file and the line buffer:
+
+- Store micro-ops are unit-stride and of one whole register, so they take
+  one or two lines by their offset. A queue slot is taken with each line,
+  the line arrives a cycle later, and the micro-op ends with or after its
+  last line.
+- Store micro-ops commit in order after they end, and no commit comes with
+  a squash. Every register is written, and read data returns two cycles
+  after the read. Every accepted write is acknowledged in order, in any
+  later cycle. No older load waits to be sent.
+- Line addresses take four values, which gives every overlap. A tracked
+  line's address is not held by any other store line at the same time, so
+  its write can be recognized at the store port.
+
+Segment and element stores, bytes trimmed by a fault, and store data are
+outside the store queue proof. The checker assertions cover them in
+simulation, and the top-level tests compare the data with Spike and the
+model.
+
+Run results
+~~~~~~~~~~~
+
+``make formal BUILD=small`` passed all 18 of its checks. It took 6 min 15 s
+of wall time and 437 s of processor time with two jobs, on an 8-core machine
+whose load average stayed near 26, so the target got 1.2 cores on average.
+It was not timed on two idle cores. By the processor times that SymbiYosys
+reports, the longest checks are the MSHR cover run (138 s), the store queue
+bounded and cover runs (67 s and 68 s) and the rename bounded run (45 s).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 70
 
    * - Check
      - Result
-   * - ``fifo`` prove
-     - passed, proved by ABC PDR with no bound
-   * - ``fifo`` bmc and cover
-     - passed to depth 12, a pop from a full FIFO reached in the cover run
+   * - ``fifo`` prove, bmc and cover
+     - passed, proved by ABC PDR with no bound, bounded and cover runs to
+       depth 12, and a pop from a full FIFO reached
    * - ``fifo`` in Verilator
      - passed, 200,000 random cycles with no failed assertion
-   * - ``mshr`` bmc
-     - passed to depth 16. A bound of 24 was tried once and reached depth
-       16 in six minutes, each step taking about twice as long as the last
-   * - ``mshr`` cover
-     - passed, to depth 16
-   * - deliberate bugs
-     - all three caught: the FIFO pointer bug by ``prove`` (ABC PDR), the
-       FIFO count bug and the MSHR join bug by ``bmc``. A bounded run does
-       not catch the pointer bug, because the out-of-range read gives a
-       value that the solver may choose
+   * - ``mshr`` bmc and cover
+     - passed to depth 16. Every cover point was reached by step 12
+   * - ``rename`` bmc and cover
+     - passed to depth 7. The cover run reached a restore with younger
+       micro-ops in flight at step 3, a chain release at step 3 and an empty
+       free list with the checked register draining at step 5, so the bound
+       covers a restore and the cycles after it, but not long sequences
+   * - ``wait`` prove and cover
+     - passed, proved by ABC PDR with no bound. The cover run reached the
+       bound of five at step 11, so the bound is tight for four entries,
+       and a replay into a full buffer at step 6
+   * - ``stq`` bmc and cover
+     - passed to depth 12. The cover run reached a load waiting for a
+       tracked line at step 4 and the retirement of the younger tracked line
+       after its one write at step 11, so the bound covers one whole drain
+   * - deliberate test bugs
+     - all six caught: the FIFO pointer bug and the wait buffer bug by
+       ``prove`` (ABC PDR), the others by ``bmc``
 
-ABC PDR was also tried on the MSHR properties with no bound. It proved four
-of the six within 15 minutes and not the other two, so the proof stays
-bounded. The free-list conservation of rename and a bounded progress
-property have no proof yet. The rename harness needs the reorder buffer's
-commit order and the issue unit's busy flags as assumptions, and was not
-written.
+A bound of four replays fails the wait buffer proof with a counterexample at
+step 11. The rename proof is bounded because ABC PDR gave no result in runs
+stopped after four minutes (with faults) and six minutes (without), and a
+bounded run to depth 8 takes four minutes alone, too long for CI. An unbounded proof would
+need invariants that tie the checkpoints and the deferred map writes to the
+reorder buffer model. The ``a_conservation`` assertion checks the same
+property at every cycle of every simulation.
 
 Synthesis
 ---------
