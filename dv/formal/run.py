@@ -12,6 +12,9 @@ TIMEOUT = 1800
 
 # Each proof is one .sby file with its tasks. A harness that also runs in
 # Verilator names its top and the sources it needs beside the .sby files.
+# The MSHR, rename and store queue proofs are bounded, at depths 16, 7 and
+# 12 as their .sby files set, and each result line prints its depth. The
+# FIFO and wait buffer proofs are unbounded.
 PROOFS = {
     "fifo": {
         "sby": "dv/formal/fifo/kok_fifo.sby",
