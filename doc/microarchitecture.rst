@@ -215,6 +215,12 @@ We use the register file macros rather than the one-port ``fakeram``, because ev
      - 256 x 52
      - ``fakeregfile_128x64``
      - 2
+   * - Segment store images
+     - ``u_vlsu.u_stq.u_segment_images``
+     - large
+     - 32 x 512
+     - ``fakeregfile_32x46``
+     - 12
    * - Line data
      - ``u_lbuf.u_data.u_ram``
      - large
@@ -224,7 +230,7 @@ We use the register file macros rather than the one-port ``fakeram``, because ev
 
 Note that the 48 MSHRs leave 16 words of each 64-word macro unused. The small build's load-queue slots take 46-bit columns (552 bits for 512) because 32 words match the queue exactly, at about half the area of eight 64-word macros.
 
-The line data has one read and one write port like every other large array. A store that hits a held line reads the whole line, merges its own bytes and writes the line back two cycles later, because no ASAP7 macro has a write mask. Every other array holds 4,096 bits or fewer and stays in flops. On the small build these include the line data (8 x 512), and on both builds the register file banks (32 rows of 64 bits on the large build).
+The line data has one read and one write port like every other large array. A store that hits a held line reads the whole line, merges its own bytes and writes the line back two cycles later, because no ASAP7 macro has a write mask. Every other array holds 4,096 bits or fewer and stays in flops. On the small build these include the line data (8 x 512) and the segment store images (32 x 128), and on both builds the register file banks (32 rows of 64 bits on the large build).
 
 The assertions in ``kok_ram_check`` are bound to every wrapper instance in the top-level tests. From the second cycle on, they require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch.
 

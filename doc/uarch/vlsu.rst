@@ -30,7 +30,7 @@ Structure
      - load micro-op queue, data slots, merge copies, rotation and register write-back
    * - Store queue
      - ``kok_vlsu_stq``
-     - store micro-op queue, store address queue, store filter, segment buffer, drain and
+     - store micro-op queue, store address queue, store filter, segment images, drain and
        acknowledgements
    * - Top
      - ``kok_vlsu``
@@ -122,11 +122,22 @@ already queued. Generation therefore stops exactly before the first faulting fie
 piece needs trimming.
 
 Indices of an indexed segment store come from ``psrc1``, entered at the byte of the range's first
-element. The drain reads every field register of a segment store into one segment buffer of
-``MAX_FIELDS`` register images and the send stage takes each piece from the image of its field.
-The slot of a segment store only keeps its place in the drain order, and the next segment store
-waits for the buffer until the send stage is done with the previous one. The field registers are
-pinned until the micro-op drains.
+element. The drain writes every field register of a segment store into the segment images, a
+``kok_ram_1r1w`` with one word per register beat. It holds two images of ``MAX_FIELDS`` registers,
+one for each of the two drain slots, and its address is the slot, the field and the beat. The slot
+itself only keeps the segment store's place in the drain order. The field registers are pinned
+until the micro-op drains.
+
+The send stage takes a segment line request apart into its pieces and reads one piece per cycle, in
+piece order, from the image of its slot. The word read is the beat that holds the piece's register
+offset, and the piece's bytes are picked from it by lane and byte. In the next cycle the piece is
+placed at its line offset and gathered into the line, a later piece overwriting an earlier one. The
+finished line waits in an output register for the line buffer, so a line of *n* pieces is sent *n*
+cycles after its first read, and the next line's reads overlap the wait. Plain stores behind a
+segment store wait until its last line has left. A segment store does not take a slot whose image
+the send stage still reads, so the fields of the next segment store are fetched while the previous
+one sends. The image is never read in the cycle it is written, because the fill and the send stage
+always use different slots.
 
 Loads
 ~~~~~
@@ -308,9 +319,8 @@ On the small build a register is half a line, so the unit-stride figures count e
 Known limits
 ------------
 
-- A segment store walks one element part per cycle, and its field registers are read into one
-  segment buffer of eight register images, so segment stores drain one micro-op at a time. The
-  buffer is 8 Kbit of flops on the large build.
+- A segment store walks one element part per cycle, both in generation and in the send stage, which
+  reads one piece per cycle from the segment images.
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
 - Load write-back is in micro-op order, so a late line of one micro-op holds back the registers behind it.

@@ -62,6 +62,7 @@ module kok_vlsu_stq
 );
 
   localparam int unsigned PTR_W = SMQ_IDX_W + 1;
+  localparam int unsigned PIECE_IDX_W = $clog2(PIECES);
   localparam int unsigned K = UNIT_LINES_PER_CYCLE;
 
   // STORE MICRO-OP QUEUE
@@ -219,13 +220,20 @@ module kok_vlsu_stq
   logic send_load;
 
   // SEGMENT IMAGES
-  // A segment store reads every field register into one buffer, which the
-  // send stage reads in place. The slot of a segment store carries only its
-  // position in the drain order, and the next segment store waits for the
-  // buffer until the send stage is done with it.
-  logic [DLEN-1:0] seg_image[MAX_FIELDS][BEATS];
-  logic [8*VLENB-1:0] seg_flat[MAX_FIELDS];
-  logic seg_busy;
+  // Each slot owns one image of every field register in the segment RAM,
+  // addressed by slot, field and beat. A segment slot carries only its
+  // position in the drain order, and the send stage reads one piece per
+  // cycle from the image. A segment store does not take a slot whose image
+  // the send stage still reads.
+  localparam int unsigned SEG_WORDS = 2 * MAX_FIELDS * BEATS;
+  localparam int unsigned SEG_ADDR_W = $clog2(SEG_WORDS);
+
+  logic seg_wr_en;
+  logic [SEG_ADDR_W-1:0] seg_wr_addr;
+  logic seg_rd_en;
+  logic [SEG_ADDR_W-1:0] seg_rd_addr;
+  logic [DLEN-1:0] seg_rd_data;
+  logic [1:0] seg_reading;  // the send stage reads the image of this slot
   logic [2:0] fetch_field;
   logic [2:0] fill_field;
   logic [1:0] slot_segment;
@@ -234,6 +242,7 @@ module kok_vlsu_stq
   logic fetch_last_field;
   logic fill_last_field;
   logic s_segment;
+  logic s_slot;
 
   assign fetch_idx = fetch_ptr[SMQ_IDX_W-1:0];
   assign fetch_entry = (fetch_ptr != commit_ptr) && gen_done[fetch_idx];
@@ -241,7 +250,7 @@ module kok_vlsu_stq
   assign fetch_last_field = !segment[fetch_idx] || (fetch_field == fields[fetch_idx]);
   assign drain_rd_preg = segment[fetch_idx] ? field_pregs[fetch_idx][fetch_field] : pdata[fetch_idx];
   assign drain_rd_valid = fetch_entry
-      && (fetch_started || (!slot_used[alloc_slot] && !(segment[fetch_idx] && seg_busy)))
+      && (fetch_started || (!slot_used[alloc_slot] && !(segment[fetch_idx] && seg_reading[alloc_slot])))
       && written[drain_rd_preg] && (lines[fetch_idx] != '0);
   assign drain_rd_beat = fetch_beat;
   assign fetch_ask = drain_rd_valid && drain_rd_ready;
@@ -255,15 +264,21 @@ module kok_vlsu_stq
   assign fetch_complete = slot_used[send_slot] && slot_got[send_slot][0]
       && (slot_got[send_slot][1] || second_arriving);
 
-  always_comb begin
-    for (int unsigned f = 0; f < MAX_FIELDS; f++) begin
-      for (int unsigned l = 0; l < LANES; l++) begin
-        for (int unsigned b = 0; b < BEATS; b++) begin
-          seg_flat[f][8*(LANE_REG_BYTES*l+8*b)+:64] = seg_image[f][b][64*l+:64];
-        end
-      end
-    end
-  end
+  assign seg_wr_en = drain_data_valid && slot_segment[fill_slot];
+  assign seg_wr_addr = {fill_slot, fill_field, drain_data_beat};
+
+  kok_ram_1r1w #(
+      .WIDTH(DLEN),
+      .DEPTH(SEG_WORDS)
+  ) u_segment_images (
+      .clk    (clk),
+      .rd_en  (seg_rd_en),
+      .rd_addr(seg_rd_addr),
+      .rd_data(seg_rd_data),
+      .wr_en  (seg_wr_en),
+      .wr_addr(seg_wr_addr),
+      .wr_data(drain_data)
+  );
 
   // SEND STAGE
   logic s_valid;
@@ -292,12 +307,11 @@ module kok_vlsu_stq
       fetch_beat <= 1'b0;
       fetch_field <= '0;
       fill_field <= '0;
-      seg_busy   <= 1'b0;
-      slot_used  <= '0;
-      slot_got   <= '{default: '0};
+      slot_used <= '0;
+      slot_got <= '{default: '0};
       alloc_slot <= 1'b0;
-      fill_slot  <= 1'b0;
-      send_slot  <= 1'b0;
+      fill_slot <= 1'b0;
+      send_slot <= 1'b0;
     end else begin
       if (fetch_ask) begin
         fetch_beat <= !fetch_beat;
@@ -306,7 +320,6 @@ module kok_vlsu_stq
           fetch_field <= fetch_last_field ? '0 : fetch_field + 1'b1;
           if (fetch_last_field) alloc_slot <= !alloc_slot;
         end
-        if (!fetch_started && segment[fetch_idx]) seg_busy <= 1'b1;
       end
       if (drain_data_valid) begin
         if (fill_last_field) slot_got[fill_slot][drain_data_beat] <= 1'b1;
@@ -315,7 +328,6 @@ module kok_vlsu_stq
           if (fill_last_field) fill_slot <= !fill_slot;
         end
       end
-      if (s_done && s_segment) seg_busy <= 1'b0;
       if (send_load) begin
         slot_used[send_slot] <= 1'b0;
         slot_got[send_slot]  <= '0;
@@ -325,9 +337,8 @@ module kok_vlsu_stq
   end
 
   always_ff @(posedge clk) begin
-    if (drain_data_valid) begin
-      if (slot_segment[fill_slot]) seg_image[fill_field][drain_data_beat] <= drain_data;
-      else slot_data[fill_slot][drain_data_beat] <= drain_data;
+    if (drain_data_valid && !slot_segment[fill_slot]) begin
+      slot_data[fill_slot][drain_data_beat] <= drain_data;
     end
     if (fetch_ask && !fetch_started) begin
       slot_idx[alloc_slot]     <= fetch_idx;
@@ -351,7 +362,8 @@ module kok_vlsu_stq
   always_ff @(posedge clk) begin
     if (send_load) begin
       s_segment <= slot_segment[send_slot];
-      s_idx  <= image_idx;
+      s_slot <= send_slot;
+      s_idx <= image_idx;
       s_data <= (8 * SPAN_BYTES)'(fetch_image) << (8 * offset[image_idx]);
       s_strb <= SPAN_BYTES'(bytes[image_idx]) << offset[image_idx];
     end else if (skip_empty) begin
@@ -372,13 +384,9 @@ module kok_vlsu_stq
     logic [ 7:0] keep[PIECES];
     element_data = '0;
     element_strb = '0;
-    // Every piece of a segment store is active, because its generation
-    // stops before the first faulting part.
     for (int unsigned p = 0; p < PIECES; p++) begin
-      cut[p]  = s_segment ? 64'(seg_flat[sq_rd_data.pieces[p].field]
-                                >> (8 * sq_rd_data.pieces[p].reg_offset))
-                          : 64'(s_data >> (8 * sq_rd_data.pieces[p].reg_offset));
-      keep[p] = s_segment ? 8'hff : 8'(s_strb >> sq_rd_data.pieces[p].reg_offset);
+      cut[p]  = 64'(s_data >> (8 * sq_rd_data.pieces[p].reg_offset));
+      keep[p] = 8'(s_strb >> sq_rd_data.pieces[p].reg_offset);
     end
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
       for (int unsigned p = 0; p < PIECES; p++) begin
@@ -394,17 +402,155 @@ module kok_vlsu_stq
     end
   end
 
+  // SEGMENT PIECE READ
+  // The pieces of a segment line are read from the images one per cycle,
+  // in piece order. Every piece of a segment store is active, because its
+  // generation stops before the first faulting part.
+  logic [PIECES-1:0] seg_taken;  // pieces of the current entry already read
+  logic [PIECES-1:0] seg_left;
+  logic [PIECES-1:0] seg_rest;
+  logic [PIECE_IDX_W-1:0] seg_pick;
+  logic seg_stall;
+  logic seg_issue;
+  logic seg_skip;
+  logic [2:0] seg_field;
+  logic [REG_OFFSET_W-1:0] seg_offset;
+  logic [LINE_OFFSET_W-1:0] seg_line_offset;
+  logic [2:0] seg_length;
+
+  always_comb begin
+    seg_left = '0;
+    for (int unsigned p = 0; p < PIECES; p++) seg_left[p] = sq_rd_data.pieces[p].valid;
+    seg_left = seg_left & ~seg_taken;
+    seg_pick = '0;
+    for (int p = PIECES - 1; p >= 0; p--) begin
+      if (seg_left[p]) seg_pick = PIECE_IDX_W'(p);
+    end
+    seg_rest = seg_left & (seg_left - 1'b1);
+  end
+
+  for (genvar x = 0; x < 2; x++) begin : g_reading
+    assign seg_reading[x] = s_valid && s_segment && s_slot == 1'(x);
+  end
+
+  assign seg_field = sq_rd_data.pieces[seg_pick].field;
+  assign seg_offset = sq_rd_data.pieces[seg_pick].reg_offset;
+  assign seg_line_offset = sq_rd_data.pieces[seg_pick].line_offset;
+  assign seg_length = sq_rd_data.pieces[seg_pick].length;
+  assign seg_issue = s_valid && s_segment && s_entry_valid && s_order_ok && (seg_left != '0)
+      && !seg_stall;
+  assign seg_skip = s_valid && s_segment && s_entry_valid && (seg_left == '0);
+  assign seg_rd_en = seg_issue;
+  assign seg_rd_addr = {s_slot, seg_field, seg_offset[3]};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seg_taken <= '0;
+    end else if (sq_rd_en) begin
+      seg_taken <= '0;
+    end else if (seg_issue) begin
+      seg_taken[seg_pick] <= 1'b1;
+    end
+  end
+
+  // SEGMENT LINE ASSEMBLY
+  // A piece is placed in the cycle after its read and gathered into the
+  // line. The finished line waits in an output register, so st_data comes
+  // from flops.
+  logic place_valid;
+  logic place_last;  // last piece of its line
+  logic [LINE_ADDR_W-1:0] place_line;
+  logic [LANE_W-1:0] place_lane;
+  logic [2:0] place_shift;
+  logic [LINE_OFFSET_W-1:0] place_offset;
+  logic [2:0] place_length;
+  logic [63:0] place_cut;
+  logic [LINE_BITS-1:0] place_data;
+  logic [LINE_BYTES-1:0] place_strb;
+  logic [LINE_BITS-1:0] gather_data;
+  logic [LINE_BYTES-1:0] gather_strb;
+  logic [LINE_BITS-1:0] merged_data;
+  logic [LINE_BYTES-1:0] merged_strb;
+
+  logic out_valid;
+  logic [LINE_ADDR_W-1:0] out_line;
+  logic [LINE_BITS-1:0] out_data;
+  logic [LINE_BYTES-1:0] out_strb;
+  logic out_fire;
+
+  assign place_cut = 64'(seg_rd_data[64*place_lane+:64] >> (8 * place_shift));
+
+  always_comb begin
+    place_data = '0;
+    place_strb = '0;
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      logic [LINE_OFFSET_W:0] distance;
+      distance = (LINE_OFFSET_W + 1)'(b) - (LINE_OFFSET_W + 1)'(place_offset);
+      if (b >= place_offset && distance <= (LINE_OFFSET_W + 1)'(place_length)) begin
+        place_data[8*b+:8] = place_cut[8*distance[2:0]+:8];
+        place_strb[b] = 1'b1;
+      end
+    end
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      merged_data[8*b+:8] = place_strb[b] ? place_data[8*b+:8] : gather_data[8*b+:8];
+    end
+    merged_strb = gather_strb | place_strb;
+  end
+
+  assign out_fire  = out_valid && st_ready;
+  assign seg_stall = place_valid && place_last && out_valid && !out_fire;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      place_valid <= 1'b0;
+      out_valid   <= 1'b0;
+      gather_strb <= '0;
+    end else begin
+      if (!seg_stall) place_valid <= seg_issue;
+      if (out_fire) out_valid <= 1'b0;
+      if (place_valid && !seg_stall) begin
+        gather_strb <= place_last ? '0 : merged_strb;
+        if (place_last) out_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_issue) begin
+      place_last   <= seg_rest == '0;
+      place_line   <= sq_rd_data.line;
+      place_lane   <= LANE_W'(seg_offset >> 4);
+      place_shift  <= seg_offset[2:0];
+      place_offset <= seg_line_offset;
+      place_length <= seg_length;
+    end
+    if (place_valid && !seg_stall) begin
+      gather_data <= merged_data;
+      if (place_last) begin
+        out_line <= place_line;
+        out_data <= merged_data;
+        out_strb <= merged_strb;
+      end
+    end
+  end
+
   // SEND
+  // Segment lines leave from the output register, and plain ones wait
+  // until it and the assembly stage are empty, to keep program order.
+  logic plain_valid;
+
   assign s_order_ok = loads_sent[s_idx];
   assign s_line_strb = sq_rd_data.element ? element_strb
       : s_strb[LINE_BYTES*sq_rd_data.index+:LINE_BYTES];
-  assign st_valid = !rst && s_valid && s_entry_valid && s_order_ok && (s_line_strb != '0);
-  assign st_line = sq_rd_data.line;
-  assign st_data = sq_rd_data.element ? element_data
-      : s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
-  assign st_strb = s_line_strb;
-  assign s_skip = s_valid && s_entry_valid && (s_line_strb == '0);
-  assign s_fire = st_valid && st_ready;
+  assign plain_valid = s_valid && !s_segment && s_entry_valid && s_order_ok
+      && (s_line_strb != '0) && !place_valid && !out_valid;
+  assign st_valid = !rst && (out_valid || plain_valid);
+  assign st_line = out_valid ? out_line : sq_rd_data.line;
+  assign st_data = out_valid ? out_data
+      : sq_rd_data.element ? element_data : s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
+  assign st_strb = out_valid ? out_strb : s_line_strb;
+  assign s_skip = s_segment ? seg_skip : (s_valid && s_entry_valid && (s_line_strb == '0));
+  assign s_fire = s_segment ? (seg_issue && seg_rest == '0) : (plain_valid && st_ready);
   assign s_next = s_fire || s_skip;
   assign s_done = s_valid && s_left == '0 && (!s_entry_valid || s_next);
   assign sq_rd_en = (send_load && lines[image_idx] != '0) || (s_valid && s_next && s_left != '0);
@@ -497,13 +643,13 @@ module kok_vlsu_stq
 
   always_ff @(posedge clk) begin
     if (start_valid && start.store) begin
-      pdata[tail_idx]     <= start.pdata;
-      segment[tail_idx]   <= start.segment;
-      fields[tail_idx]    <= start.fields;
+      pdata[tail_idx]       <= start.pdata;
+      segment[tail_idx]     <= start.segment;
+      fields[tail_idx]      <= start.fields;
       field_pregs[tail_idx] <= start.field_pregs;
-      offset[tail_idx]    <= start.offset;
-      first_sq[tail_idx]  <= sq_tail + SQ_PTR_W'(sq_taken);
-      load_mark[tail_idx] <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
+      offset[tail_idx]      <= start.offset;
+      first_sq[tail_idx]    <= sq_tail + SQ_PTR_W'(sq_taken);
+      load_mark[tail_idx]   <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
     end
     if (end_valid && end_info.store) begin
       lines[last_idx] <= end_info.lines;

@@ -594,6 +594,7 @@ module kok_vlsu_tb;
     if (st_fire) begin
       write_t w;
       longint unsigned line;
+      logic element_write;
       line = lbuf.st_line;
       if (st_writes == 0) first_write = cycle;
       last_write = cycle;
@@ -602,10 +603,11 @@ module kok_vlsu_tb;
         if (lbuf.st_strb[b])
           check_write_byte(line * LINE_BYTES + longint'(b), lbuf.st_data[8*b+:8]);
       end
-      // strided and indexed writes are checked byte by byte alone
-      if (!dut.u_stq.sq_rd_data.element && expected_writes.size() == 0) begin
+      // strided, indexed and segment writes are checked byte by byte alone
+      element_write = dut.u_stq.out_valid || dut.u_stq.sq_rd_data.element;
+      if (!element_write && expected_writes.size() == 0) begin
         fail($sformatf("store write to line %0h not expected", line));
-      end else if (!dut.u_stq.sq_rd_data.element) begin
+      end else if (!element_write) begin
         w = expected_writes.pop_front();
         if (w.line != line || w.strb != lbuf.st_strb) begin
           fail($sformatf(
