@@ -498,9 +498,9 @@ The first run on the small build killed 25 rows and left five. Three of them sho
 - ``M009`` (the starvation guard counting cycles in which the oldest micro-op was not ready) is caught by the new assertion ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
 - ``M024`` (the fill flags of the MSHRs set by reset) is caught by the new assertion ``a_reset_clears`` in the MSHR checker.
 
-``M005`` is waived with its reason in the table. It changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses and was waived while they trapped as unimplemented. The sequencer now splits segment accesses, and the rename testbench's ``segment_shapes`` test sends segment loads and stores through it, so the row was reopened and run against ``unit-seq``. It is killed: ``segment_shapes`` reports every field of a segment load at field 0.
+``M005`` is waived with its reason in the table. It changes a bit of the age matrix that is never read while its slot is free, which we argued by reading. We ran eqy on the arithmetic queue with the original and the mutated line, and it did not prove the row. With the default matching, the age matrix rows are equivalence points, and their partitions (``older.0`` to ``older.7``) stay unproven because the mutated rows really differ in that unread state. Of the other 89 partitions, 88 were proved, and ``pregs`` had not finished when the run was stopped. With the matrix, ``valid`` and the select logic left unmatched, the partitions hold the whole invariant, but ABC PDR did not finish them in 15 minutes at the queue's depth of 8 nor in 6 minutes at a depth of 4. ``M027`` changes the field counter of segment accesses and was waived while they trapped as unimplemented. The sequencer now splits segment accesses, and the rename testbench's ``segment_shapes`` test sends segment loads and stores through it, so the row was reopened and run against ``unit-seq``. It is killed: ``segment_shapes`` reports every field of a segment load at field 0.
 
-A second draw added ``M031`` (a rounding condition of the fixed-point unit, caught by ``unit-exec``) and ``M032`` (the AXI read event of the line buffer, caught by ``unit-lbuf``). The first run of ``M031`` ended in ``timeout`` on a loaded machine, where the rebuild of the execution testbench alone took 2,329 s against a limit of 1,095 s. A second run on a quieter machine killed it in ``unit-exec``. ``M032`` is killed by ``unit-lbuf``, whose bypass, hit, join, race and eviction tests fail on it. The rewrite of the load-store unit's address generation for segment accesses removed the line of ``M012``, which therefore left the table. A third draw of one row with seed 3 added ``M033``, which sets the default of the store queue's ``probe_store`` to all ones. It survived ``unit-vlsu``, and it is waived with its reason in the table: the default is overwritten on every path that sets ``probe_wait``, and the value is used only where that bit is set. We argued this by reading and did not prove it with eqy. The table now holds 30 rows: 28 killed and two waived (``M005`` and ``M033``), which is the most the rules allow.
+A second draw added ``M031`` (a rounding condition of the fixed-point unit, caught by ``unit-exec``) and ``M032`` (the AXI read event of the line buffer, caught by ``unit-lbuf``). The first run of ``M031`` ended in ``timeout`` on a loaded machine, where the rebuild of the execution testbench alone took 2,329 s against a limit of 1,095 s. A second run on a quieter machine killed it in ``unit-exec``. ``M032`` is killed by ``unit-lbuf``, whose bypass, hit, join, race and eviction tests fail on it. The rewrite of the load-store unit's address generation for segment accesses removed the line of ``M012``, which therefore left the table. A third draw of one row with seed 3 added ``M033``, which sets the default of the store queue's ``probe_store`` to all ones. It survived ``unit-vlsu``, and it is waived with its reason in the table: the default is overwritten on every path that sets ``probe_wait``, and the value is used only where that bit is set. eqy on the store queue alone finds the ``probe_store`` partition not equivalent, as it must, because the port itself changes whenever ``probe_wait`` is low. The difference ends in the load request stage, which keeps the value only beside the stored ``probe_wait`` and reads it only where that is set, so no test can see it at the ports of the load-store unit. A proof at that level was not tried. The table now holds 30 rows: 28 killed and two waived (``M005`` and ``M033``), which is the most the rules allow.
 
 Coverage
 --------
