@@ -176,7 +176,25 @@ Most signals between units leave a flop, or one short level of logic after one (
 RAM macros
 ==========
 
-Every RAM sits behind a wrapper in ``rtl/common``. ``kok_ram_1r1w`` has one read port and one write port and writes whole words. ``kok_ram_2r1w`` has two read ports, one write port and byte write enables, and serves the register file banks. In both, a read is registered, the data holds until the next read, and a read of the word written in the same cycle returns the old word.
+Every RAM sits behind a wrapper in ``rtl/common``. ``kok_ram_1r1w`` has one read port and one write port and writes whole words. ``kok_ram_2r1w`` has two read ports, one write port and byte write enables, and serves the register file banks. In both, a read is registered and the data holds until the next read.
+
+In ``kok_ram_1r1w`` the data of a read of the word written in the same cycle is undefined, because the macros' liberty views do not state it, and an array can sit in flops on one build and on macros on the other. Every user therefore either never reads a word in the cycle it writes it, or drops the read data and takes the written word instead. The simulation models, of the flops and of the macros, return a word that differs from both the old and the new word (the inverse of the new word, with bit 0 flipped where that would equal the old word), so a user that depends on either fails its tests. After synthesis the flops return the old word, which is one of the allowed outcomes. ``kok_ram_2r1w`` returns the old word, because the register file banks stay in flops on both builds and no ASAP7 macro has two read ports. The users of ``kok_ram_1r1w`` that meet such a read are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Same-word read and write
+     - Handling
+   * - Reorder buffer scalar results (``u_rob.u_scalar_ram``)
+     - a cross-lane result written to the entry that becomes the head
+     - the written word is bypassed
+   * - Line data (``u_lbuf.u_data.u_ram``)
+     - a store fetches its line while the store ahead of it writes the merged line
+     - the store merges onto the previous store's written line
+   * - Every other array
+     - none found by reading each user: load slots are read after ``arrived``, fill data after the last beat, store entries and segment images after commit and from the other drain slot, and checkpoints only while allocated
+     - none
 
 A wrapper whose array holds 4,096 bits or fewer keeps it in flops. A larger ``kok_ram_1r1w`` is tiled onto the ASAP7 register file macros: the smallest of ``fakeregfile_32x46`` and ``fakeregfile_64x64`` that holds every word, or ``fakeregfile_128x64`` stacked in depth. Columns sit side by side on the same address, and rows of a deeper array are selected by the upper address bits, with the read data picked by the row of the last read. The macros' write masks are tied high, so a write always replaces a whole word. Their liberty views give 218 ps from clock to read data and 50 ps of setup.
 
@@ -232,7 +250,7 @@ Note that the 48 MSHRs leave 16 words of each 64-word macro unused. The small bu
 
 The line data has one read and one write port like every other large array. A store that hits a held line reads the whole line, merges its own bytes and writes the line back two cycles later, because no ASAP7 macro has a write mask. Every other array holds 4,096 bits or fewer and stays in flops. On the small build these include the line data (8 x 512) and the segment store images (32 x 128), and on both builds the register file banks (32 rows of 64 bits on the large build).
 
-The assertions in ``kok_ram_check`` are bound to every wrapper instance in the top-level tests. From the second cycle on, they require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch.
+The assertions in ``kok_ram_check`` are bound to every wrapper instance in the top-level tests. From the second cycle on, they require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch. The cover point ``c_read_write_collision`` counts the same-word reads and writes of every read port.
 
 .. include:: uarch/sequencer.rst
 

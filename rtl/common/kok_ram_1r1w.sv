@@ -27,12 +27,19 @@ module kok_ram_1r1w #(
   localparam int unsigned TILED_BITS = COLUMNS * MACRO_BITS;
 
   if (!USE_MACRO) begin : g_flops
-    // Reads are registered and return the old word on a same-cycle write.
+    // Reads are registered. Flops return the old word on a same-cycle write,
+    // but simulation returns a word unlike both the old and the new one, as
+    // the macro models do, so that no user comes to depend on either.
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (rd_en) rd_data <= mem[rd_addr];
       if (wr_en) mem[wr_addr] <= wr_data;
+`ifndef SYNTHESIS
+      if (rd_en && wr_en && rd_addr == wr_addr) begin
+        rd_data <= ~wr_data ^ WIDTH'(mem[rd_addr] == ~wr_data);
+      end
+`endif
     end
 
   end else begin : g_macro

@@ -1,9 +1,9 @@
 // Two-read one-write RAM with byte write enables, behind which the register file banks sit.
 module kok_ram_2r1w #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 32,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 32,
     localparam int unsigned ADDR_W = $clog2(DEPTH),
-    localparam int unsigned BYTES = WIDTH / 8
+    localparam int unsigned BYTES  = WIDTH / 8
 ) (
     input  logic              clk,
     input  logic              rd0_en,
@@ -19,7 +19,9 @@ module kok_ram_2r1w #(
 );
 
   // SIMULATION MODEL
-  // Reads are registered and return the old word on a same-cycle write.
+  // Reads are registered and return the old word on a same-cycle write. The
+  // banks stay in flops on every build, because the PDK has no macro with
+  // two read ports, so the old word is what the hardware returns.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin

@@ -26,6 +26,15 @@ module kok_ram_check #(
     assert property (@(posedge clk) 1'b1 |=> (wr_en |-> wr_addr < ADDR_W'(DEPTH)));
   end
 
+  // READ AND WRITE OF ONE WORD
+  // The read data of such a cycle is undefined in kok_ram_1r1w, so every
+  // hit there must be a read whose data the user drops or replaces with the
+  // written word.
+  for (genvar p = 0; p < READ_PORTS; p++) begin : g_collision
+    c_read_write_collision :
+    cover property (@(posedge clk) rd_en[p] && wr_en && rd_addr[p] == wr_addr);
+  end
+
 endmodule
 
 bind kok_ram_1r1w kok_ram_check #(

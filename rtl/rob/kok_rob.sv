@@ -439,8 +439,8 @@ module kok_rob
   end
 
   // SCALAR RESULT STORAGE
-  // The read address is the next head, and a write in the cycle before is
-  // bypassed, because the RAM returns the old word on a same-cycle write.
+  // The read address is the next head. A write to that entry in the same
+  // cycle is bypassed, because the RAM's read data is undefined then.
   assign head_next = head + idx_t'(commit_count);
 
   kok_ram_1r1w #(
