@@ -27,7 +27,8 @@ Structure
      - load tag ring, request payload per tag, in-order send with the store wait
    * - Load queue
      - ``kok_vlsu_ldq``
-     - load micro-op queue, data slots, merge copies, rotation and register write-back
+     - load micro-op queue, data slots, tag release, shared lines, merge copies, rotation and
+       register write-back in and out of order
    * - Store queue
      - ``kok_vlsu_stq``
      - store micro-op queue, store address queue, store filter, segment buffer, drain and
@@ -131,11 +132,33 @@ pinned until the micro-op drains.
 Loads
 ~~~~~
 
-Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Indexed requests are marked ``ld_indexed``. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. Write-back takes the load micro-ops in order and reads the slots of the oldest one in tag order as they arrive, while that micro-op may still be generating. A strided micro-op at EEW 8 can make more requests than there are tags, which is why it is not held until every line has returned. A unit-stride line is rotated by the line offset of register byte 0. An element line places each of its pieces (kept per tag in a second ``kok_ram_1r1w``) at its register offset. The last line goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write. A line that returned with ``rsp_error`` contributes zero bytes.
+Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Indexed requests are marked ``ld_indexed``. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. A unit-stride line is rotated by the line offset of register byte 0. An element line places each of its pieces (kept per tag in a second ``kok_ram_1r1w``) at its register offset. A line that returned with ``rsp_error`` contributes zero bytes.
+
+Write-back has two read paths into one merge stage and one write stage:
+
+- The in-order path takes the load micro-ops in order and reads the slots of the oldest one in tag order as they arrive, while that micro-op may still be generating. A strided micro-op at EEW 8 can make more requests than there are tags, which is why it is not held until every line has returned.
+- The out-of-order path takes a younger micro-op once every one of its lines has returned and its merge copy is done, the nearest to the oldest first, and reads its slots while the in-order path has no line to read. It keeps its own register image, so the two paths can interleave line by line. The in-order path skips a micro-op the out-of-order path has taken.
+
+The last line of a micro-op goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write, in whichever order the micro-ops finish. Readiness in the issue unit is kept per physical register from ``done``, so a dependent instruction can start on a register written out of order and never reads one before its ``done``. Micro-ops leave the queue in order once written back, and a destination stays busy until then.
+
+The merge copy is required before the out-of-order path takes a micro-op because the copy waits for its old destination to be written, and that register can be the destination of an older load that still needs the write stage. The last micro-op of a stopped load is never taken out of order, and its last line waits until no micro-op taken out of order is still being read or written, so the report follows every write of the instruction.
+
+Tags return to the ring in order. A tag is done when every micro-op that reads it has read it or dropped it, and done tags at the head of the ring are freed, up to ``UOP_LINES`` a cycle, so tags read out of order wait for the older ones.
 
 Inactive bytes (masked off, below ``vstart``, at or past ``vl``, or past a fault) are copied from the old destination by the merge copy as soon as generation of the micro-op ends. It reads both beats of ``pold`` and writes ``pdst`` with the inverted byte mask, so the copy and the load data never write the same byte and need no ordering between them. ``pold`` stays busy only until both copy writes are accepted.
 
 A load instruction reports ``mem_done`` once for all its micro-ops, when generation of its last micro-op ends without a fault.
+
+Shared lines
+~~~~~~~~~~~~
+
+A unit-stride load register that ends inside a line shares that line with the next micro-op of the instruction. This is every register on the small build, where a register is half a line, and every misaligned register on the large build. The line is requested once, by the micro-op that holds the earlier part of it:
+
+- Generation marks the request as shared and widens its byte mask by every byte of the line past the register. The store filter probe then covers the next micro-op's bytes too, so an older store to either half makes the request wait.
+- The next micro-op does not generate its first line. Its load queue entry starts with the shared tag, which is the last tag taken, and reads that slot as its line 0.
+- On the small build a register that lies wholly inside the line it took passes the line on again, so one line can have three readers.
+
+The load queue counts the readers of each tag. The count is set when the shared line reaches the queue, from the readers that have started by then, and grows when a reader that passes the line on starts. A squash between two micro-ops of the instruction leaves the line without its next reader, and the count drops by one. The shared tag of an uncommitted micro-op belongs to the micro-op before it, so the squash cancels requests from the tag after it.
 
 Stores
 ~~~~~~
@@ -278,14 +301,25 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
    * - ``random_segments``, ``random_segments_faults``
      - 200 and 300 random segment accesses of every kind mixed with plain ones, with faults and
        fault-only-first segment loads
+   * - ``early_writeback_across_micro_ops``
+     - the first line of micro-op 0 returns 200 cycles late, and micro-ops 1 to 3 and a strided load
+       behind them must be reported done, and their last register writes made, before micro-op 0
+   * - ``random_early_writeback``, ``random_early_writeback_faults``
+     - 290 random unit-stride and strided loads and stores with line latencies from 4 to 150
+       cycles, the second with faults. Some micro-op must be taken out of order and some register
+       must be done after a younger one
+   * - ``shared_lines_see_older_store``
+     - a four-register load 16 bytes into a line after a store to micro-op 1's bytes of the first
+       shared line. Every micro-op after the first must take its first line from the one before,
+       each line must be requested once, and the load must wait for the store
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
      - 16 aligned LMUL=8 EEW 64 loads, then stores, at a fixed 40-cycle latency with every port ready, printed as lines per cycle
 
-The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered.
+The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered. ``kok_vlsu_ldq_check`` asserts that no tag is read or dropped more often than it has readers, that the ring frees no tag past its tail, that each entry is written back once, that the entry taken out of order is marked and is never the last of a stopped load, that a stopped load reports only when no entry taken out of order is in flight, and that a shared line is claimed only once it is open or arriving.
 
-Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seeds 1, 2, 3 and 11 (the same on each). Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
+Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seed 1 with line sharing and out-of-order write-back in place (seeds 1, 2, 3 and 11 gave the same figures before them). Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
 
 .. list-table::
    :header-rows: 1
@@ -303,7 +337,7 @@ Rates at a fixed 40-cycle line latency with every port ready and two commits a c
      - 0.251 (target 0.25)
      - 0.720
 
-On the small build a register is half a line, so the unit-stride figures count each line once although it is requested twice (see below).
+On the small build a register is half a line, and each line is requested once for the two registers that share it.
 
 Known limits
 ------------
@@ -313,8 +347,10 @@ Known limits
   buffer is 8 Kbit of flops on the large build.
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
-- Load write-back is in micro-op order, so a late line of one micro-op holds back the registers behind it.
-- A load of a line that a misaligned register shares with the next register is requested once per micro-op. On the small build every aligned register is half a line, so each line is read twice.
+- Lines are shared only between micro-ops of one unit-stride instruction. Two instructions that read the same line request it twice, and strided and indexed micro-ops never share.
+- No test has yet squashed a load between two micro-ops that share a line, so the release of that line's last reader is untested (``random_early_writeback_faults`` shares about 200 lines and releases none).
+- The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.
+- The out-of-order path reads a micro-op only when all its lines have returned, and only while the in-order path has no line to read, so a micro-op whose lines trickle in still waits for the older ones.
 - Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.

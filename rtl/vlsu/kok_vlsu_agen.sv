@@ -121,6 +121,9 @@ module kok_vlsu_agen
   logic [REQ_COUNT_W-1:0] g_lines;
   logic g_element;  // strided or indexed
   /* verilator lint_on UNUSEDSIGNAL */
+  logic g_shares;  // last line goes on to the next micro-op
+  logic [LINE_IDX_W-1:0] g_last_line;
+  logic [LINE_BYTES-1:0] g_next_bytes;  // bytes of that line past the register
   logic g_skip;
   gen_state_e g_state;
   logic [LINE_IDX_W-1:0] g_fault_line;
@@ -320,6 +323,27 @@ module kok_vlsu_agen
     m_span_shift = m_seg_store ? SHIFT_W'(m_range_log) : SHIFT_W'(VLENB_LOG) - SHIFT_W'(m_uop.uop.dst_eew);
   end
 
+  // LINE SHARED WITH THE NEXT MICRO-OP
+  // A unit-stride load register that ends inside a line leaves the rest of
+  // that line to the next micro-op of the instruction. The line is requested
+  // once, and its store probe covers the bytes past the register too. On the
+  // small build a register that lies inside the line it took passes the line
+  // on, so a line can have three readers.
+  logic [LINE_OFFSET_W-1:0] m_end;  // line offset just past the register
+  logic                   m_shares;
+  logic [ LINE_IDX_W-1:0] m_last_line;
+  logic [          K-1:0] emit_share;
+  logic                   share_now;
+  logic                   share_pending;
+
+  always_comb begin
+    m_end = m_addr[LINE_OFFSET_W-1:0] + LINE_OFFSET_W'(VLENB % LINE_BYTES);
+    m_last_line = LINE_IDX_W'(((REG_BYTE_W + 1)'(m_addr[LINE_OFFSET_W-1:0])
+        + (REG_BYTE_W + 1)'(VLENB - 1)) >> LINE_OFFSET_W);
+    m_shares = !m_uop.uop.store && !m_element && !m_uop.uop.last
+        && (m_end != '0);
+  end
+
   // INTO GENERATION
   logic room;
   assign room = m_uop.uop.store ? store_room : load_room;
@@ -337,7 +361,9 @@ module kok_vlsu_agen
           fields: m_uop.uop.fields,
           field_pregs: m_field_pregs,
           rob_idx: m_uop.rob_idx,
-          offset: m_element ? '0 : m_addr[LINE_OFFSET_W-1:0]
+          offset: m_element ? '0 : m_addr[LINE_OFFSET_W-1:0],
+          share: share_pending || share_now,
+          pass: m_shares && (m_last_line == '0)
       };
 
   // ELEMENT GENERATION
@@ -489,6 +515,22 @@ module kok_vlsu_agen
     for (int unsigned k = 0; k < K; k++) emit_count += LINE_COUNT_W'(emit[k]);
   end
 
+  always_comb begin
+    for (int unsigned k = 0; k < K; k++) begin
+      emit_share[k] = emit[k] && g_shares && !g_skip && (candidate[k] == g_last_line);
+    end
+  end
+
+  assign share_now = |emit_share;
+
+  // The next micro-op of the instruction is the next to start, because
+  // generation is in order and a squash empties every stage.
+  always_ff @(posedge clk) begin
+    if (rst || squash) share_pending <= 1'b0;
+    else if (m_advance) share_pending <= start.share && start.pass;
+    else if (share_now) share_pending <= 1'b1;
+  end
+
   assign probe_pass = g_element && emit_allowed && candidate_ok[0] && head_empty;
   assign tags_taken = g_uop.uop.store ? '0 : emit_count;
   assign sq_taken   = g_uop.uop.store && emit[0];
@@ -580,7 +622,10 @@ module kok_vlsu_agen
       g_addr    <= m_addr;
       g_bytes   <= m_bytes;
       g_span    <= m_span;
-      g_pending <= m_pending;
+      g_pending <= m_pending & ~UOP_LINES'(share_pending || share_now);
+      g_shares  <= m_shares;
+      g_last_line <= m_last_line;
+      g_next_bytes <= LINE_BYTES'('1) << m_end;
       g_line_va <= m_line_va;
       g_lines   <= '0;
       g_skip    <= !m_uop.uop.first && (inst_stopped || finish_fault) && !m_seg_load;
@@ -701,7 +746,9 @@ module kok_vlsu_agen
                                         candidate_va[k][9+PAGE_OFFSET_W-LINE_OFFSET_W-1:0]} :
                                        {lookup_ppn[k],
                                         candidate_va[k][PAGE_OFFSET_W-LINE_OFFSET_W-1:0]});
-      line[k].bytes <= g_element ? head_bytes : g_span[LINE_BYTES*candidate[k]+:LINE_BYTES];
+      line[k].bytes <= g_element ? head_bytes : g_span[LINE_BYTES*candidate[k]+:LINE_BYTES]
+          | (emit_share[k] ? g_next_bytes : '0);
+      line[k].share <= emit_share[k];
       line[k].index <= candidate[k];
       line[k].element <= g_element;
       line[k].indexed <= g_element && g_uop.uop.mop[0];

@@ -83,11 +83,16 @@ module kok_vlsu_ldq
   logic [LMQ_DEPTH-1:0] squashed;
   logic [LMQ_DEPTH-1:0] copy_done;
   logic [LMQ_DEPTH-1:0] report_flag;
+  logic [LMQ_DEPTH-1:0] share;  // first line is the previous entry's last
+  logic [LMQ_DEPTH-1:0] first_arrived;  // that shared line has returned
+  logic [LMQ_DEPTH-1:0] taken_early;
+  logic [LMQ_DEPTH-1:0] written_back;
   logic [PREG_W-1:0] pdst[LMQ_DEPTH];
   logic [PREG_W-1:0] pold[LMQ_DEPTH];
   logic [ROB_IDX_W-1:0] rob_idx[LMQ_DEPTH];
   logic [TAG_PTR_W-1:0] first_tag[LMQ_DEPTH];
   logic [REQ_COUNT_W-1:0] lines[LMQ_DEPTH];  // line requests so far
+  logic [REQ_COUNT_W-1:0] got[LMQ_DEPTH];  // own requests returned
   logic [VLENB-1:0] bytes[LMQ_DEPTH];
   logic [LINE_OFFSET_W-1:0] offset[LMQ_DEPTH];
   logic [UOP_IDX_W:0] count[LMQ_DEPTH];
@@ -112,8 +117,73 @@ module kok_vlsu_ldq
     end
   end
 
+  // The shared first line of an uncommitted entry belongs to the committed
+  // entry before it, so cancelling starts after it.
   always_ff @(posedge clk) begin
-    if (squash) uncommitted_tag <= first_tag[commit_next[LMQ_IDX_W-1:0]];
+    if (squash) begin
+      uncommitted_tag <= first_tag[commit_next[LMQ_IDX_W-1:0]]
+          + TAG_PTR_W'(share[commit_next[LMQ_IDX_W-1:0]]);
+    end
+  end
+
+  // TAG OWNERS
+  // A returned line is counted for the entry that took its tag. An entry
+  // index is reused only after every line of its old entry has returned.
+  logic [LMQ_IDX_W-1:0] tag_entry[LOAD_TAGS];
+  logic [TAG_PTR_W-1:0] start_first_tag;
+
+  assign start_first_tag = tag_tail_ptr + TAG_PTR_W'(tags_taken) - TAG_PTR_W'(start.share);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned n = 0; n < UOP_LINES; n++) begin
+      if (n < tags_taken) tag_entry[tag_tail_ptr[LOAD_TAG_W-1:0]+LOAD_TAG_W'(n)] <= last_idx;
+    end
+  end
+
+  // SHARED LINES
+  // A shared line arrives the cycle after its tag is taken, which can be
+  // after the next micro-op has started. It stays open until its next
+  // reader starts, and a squash while it is open takes that reader away.
+  logic                  line_shares;
+  logic [LOAD_TAG_W-1:0] line_share_tag;
+  logic                  share_claim;
+  logic                  share_pass;
+  logic                  share_claim_q;
+  logic                  share_pass_q;
+  logic                  share_open;
+  logic [LOAD_TAG_W-1:0] share_tag;
+  logic                  share_release;
+
+  always_comb begin
+    line_shares = 1'b0;
+    line_share_tag = line_tag[0];
+    for (int unsigned k = 0; k < UNIT_LINES_PER_CYCLE; k++) begin
+      if (line_valid[k] && !line_store && line[k].share) begin
+        line_shares = 1'b1;
+        line_share_tag = line_tag[k];
+      end
+    end
+  end
+
+  assign share_claim = start_valid && !start.store && start.share;
+  assign share_pass = share_claim && start.pass;
+  assign share_release = squash && share_open && !line_shares;
+
+  always_ff @(posedge clk) begin
+    if (rst || squash) begin
+      share_open    <= 1'b0;
+      share_claim_q <= 1'b0;
+      share_pass_q  <= 1'b0;
+    end else begin
+      share_claim_q <= share_claim;
+      share_pass_q  <= share_pass;
+      if (line_shares && !share_claim_q) share_open <= 1'b1;
+      if (share_claim) share_open <= start.pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_shares) share_tag <= line_share_tag;
   end
 
   // DATA SLOTS
@@ -168,12 +238,16 @@ module kok_vlsu_ldq
   // READ STAGE
   logic [LMQ_IDX_W-1:0] read_idx;
   logic read_entry;
+  logic [LOAD_TAG_W-1:0] in_order_tag;
   logic read_arrived;
   logic [REQ_COUNT_W-1:0] read_line;
   logic read_last;
-  logic read_drop;  // tag of a squashed entry freed without reading
+  logic read_drop;  // tag of a squashed entry dropped without reading
   logic read_pass;  // image complete, entry goes to write-back
+  logic read_skip;  // entry already taken out of order
+  logic in_order_rd;
   logic merge_element;
+  logic merge_early;
   logic w_free_next;
 
   logic merge_valid;
@@ -182,36 +256,113 @@ module kok_vlsu_ldq
   logic [LINE_IDX_W-1:0] merge_line;
   logic [LMQ_IDX_W-1:0] merge_idx;
   logic [8*VLENB-1:0] image;
+  logic [8*VLENB-1:0] early_image;
 
   // WRITE-BACK STAGE
   logic w_valid;
+  logic w_early;
   logic [LMQ_IDX_W-1:0] w_idx;
   logic [8*VLENB-1:0] w_image;
   logic [1:0] w_written;
   logic [1:0] w_needed;
   logic w_finish;
 
-  // Lines are merged in tag order as they arrive, while the micro-op may
-  // still be generating, so a micro-op can make more requests than there
-  // are tags.
+  // OUT-OF-ORDER READS
+  logic o_valid;
+  logic [LMQ_IDX_W-1:0] o_idx;
+  logic [REQ_COUNT_W-1:0] o_line;
+  logic o_last;
+  logic o_rd_en;
+  logic o_pick;
+  logic [LMQ_IDX_W-1:0] o_pick_idx;
+  logic early_busy;
+
+  // In order, lines are merged in tag order as they arrive, while the
+  // micro-op may still be generating, so a micro-op can make more requests
+  // than there are tags.
   assign read_idx = read_ptr[LMQ_IDX_W-1:0];
   assign read_entry = (read_ptr != tail);
-  assign slot_rd_tag = first_tag[read_idx][LOAD_TAG_W-1:0] + LOAD_TAG_W'(read_line);
-  assign read_arrived = read_entry && (read_line < lines[read_idx]) && arrived[slot_rd_tag];
+  assign in_order_tag = first_tag[read_idx][LOAD_TAG_W-1:0] + LOAD_TAG_W'(read_line);
+  assign read_arrived = read_entry && !taken_early[read_idx] && (read_line < lines[read_idx])
+      && arrived[in_order_tag];
+  assign read_skip = read_entry && taken_early[read_idx];
 
   // The last line of an entry merges straight into the write-back stage,
   // and waits in the merge stage while that stage is busy. The slot RAMs
   // hold their output while no read is enabled.
   logic merge_stall;
+  logic report_hold;
 
+  // A stopped load reports from write-back, so its last entry is never taken
+  // out of order and waits until the entries taken out of order are written.
+  // An entry enters write-back only once its merge copy is done, because the
+  // copy can wait for an older load that is still read out of order.
+  assign early_busy = o_valid || (merge_valid && merge_early) || (w_valid && w_early);
+  assign report_hold = report_flag[read_idx] && early_busy;
   assign w_free_next = !w_valid || w_finish;
   assign merge_stall = merge_valid && merge_last && !w_free_next;
   assign read_last = gen_done[read_idx] && (read_line + 1'b1 == lines[read_idx]);
-  assign slot_rd_en = read_arrived && !squashed[read_idx] && !merge_stall;
+  assign in_order_rd = read_arrived && !squashed[read_idx] && !merge_stall && !o_valid
+      && !(read_last && (report_hold || !copy_done[read_idx]));
   assign read_drop = read_arrived && squashed[read_idx];
-  assign read_pass = read_entry && gen_done[read_idx] && (read_line == lines[read_idx])
-      && w_free_next && !merge_valid;
-  assign tags_freed = LINE_COUNT_W'(slot_rd_en || read_drop);
+  assign read_pass = read_entry && !taken_early[read_idx] && gen_done[read_idx]
+      && (read_line == lines[read_idx]) && w_free_next && !merge_valid && !report_hold
+      && copy_done[read_idx];
+
+  // A younger entry whose lines have all returned and whose merge copy is
+  // done is taken while the oldest waits for a line, nearest first. Its
+  // reads then go ahead of the in-order ones, so neither path can starve
+  // the other and hold back the queue head.
+  logic [LMQ_DEPTH-1:0] complete;
+
+  always_comb begin
+    for (int unsigned e = 0; e < LMQ_DEPTH; e++) begin
+      complete[e] = gen_done[e] && !squashed[e] && !report_flag[e] && !taken_early[e]
+          && copy_done[e] && (lines[e] != '0) && (got[e] + REQ_COUNT_W'(share[e]) == lines[e])
+          && (!share[e] || first_arrived[e]);
+    end
+  end
+
+  logic read_waiting;
+
+  assign read_waiting = read_entry && !taken_early[read_idx] && !read_arrived
+      && (!gen_done[read_idx] || read_line < lines[read_idx]);
+
+  always_comb begin
+    o_pick = 1'b0;
+    o_pick_idx = '0;
+    for (int unsigned d = LMQ_DEPTH - 1; d >= 1; d--) begin
+      if (read_waiting && PTR_W'(d) < (tail - read_ptr) && complete[read_idx+LMQ_IDX_W'(d)]) begin
+        o_pick = 1'b1;
+        o_pick_idx = read_idx + LMQ_IDX_W'(d);
+      end
+    end
+  end
+
+  assign o_last = (o_line + 1'b1 == lines[o_idx]);
+  assign o_rd_en = o_valid && !merge_stall;
+  assign slot_rd_en = in_order_rd || o_rd_en;
+  assign slot_rd_tag = in_order_rd ? in_order_tag
+      : first_tag[o_idx][LOAD_TAG_W-1:0] + LOAD_TAG_W'(o_line);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      o_valid <= 1'b0;
+      o_line  <= '0;
+    end else if (o_valid) begin
+      if (o_rd_en) begin
+        o_line <= o_line + 1'b1;
+        if (o_last) o_valid <= 1'b0;
+      end
+    end else if (o_pick) begin
+      o_valid <= 1'b1;
+      o_line  <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!o_valid && o_pick) o_idx <= o_pick_idx;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -219,18 +370,89 @@ module kok_vlsu_ldq
       merge_valid <= 1'b0;
     end else begin
       merge_valid <= slot_rd_en || merge_stall;
-      if (slot_rd_en || read_drop) read_line <= read_line + 1'b1;
-      if ((slot_rd_en && read_last) || read_pass) read_line <= '0;
+      if (in_order_rd || read_drop) read_line <= read_line + 1'b1;
+      if ((in_order_rd && read_last) || read_pass) read_line <= '0;
     end
   end
 
+  // The shared first line sits at the previous entry's last position.
+  logic [  LMQ_IDX_W-1:0] rd_idx;
+  logic [REQ_COUNT_W-1:0] rd_line;
+
+  assign rd_idx  = in_order_rd ? read_idx : o_idx;
+  assign rd_line = in_order_rd ? read_line : o_line;
+
   always_ff @(posedge clk) begin
     if (slot_rd_en) begin
-      merge_last    <= read_last;
+      merge_last    <= in_order_rd ? read_last : o_last;
       merge_error   <= slot_error[slot_rd_tag];
-      merge_line    <= slot_line[slot_rd_tag];
+      merge_line    <= (share[rd_idx] && rd_line == '0) ? '0 : slot_line[slot_rd_tag];
       merge_element <= slot_element[slot_rd_tag];
-      merge_idx     <= read_idx;
+      merge_idx     <= rd_idx;
+      merge_early   <= !in_order_rd;
+    end
+  end
+
+  // TAG RELEASE
+  // Tags go back to the ring in order. A tag is done once every entry that
+  // reads it has read or dropped it, which is up to three entries for a
+  // shared line.
+  logic [1:0] reads_left[LOAD_TAGS];
+  logic [2:0] reads_now[LOAD_TAGS];
+  logic [LOAD_TAGS-1:0] tag_done;
+  logic [TAG_PTR_W-1:0] free_head;
+  logic [LINE_COUNT_W-1:0] free_count;
+
+  always_comb begin
+    for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
+      logic [2:0] events;
+      logic [2:0] readers;
+      events = 3'(slot_rd_en && slot_rd_tag == LOAD_TAG_W'(t))
+          + 3'(read_drop && in_order_tag == LOAD_TAG_W'(t))
+          + 3'(share_release && share_tag == LOAD_TAG_W'(t));
+      readers = 3'(reads_left[t])
+          + 3'(share_pass && start_first_tag[LOAD_TAG_W-1:0] == LOAD_TAG_W'(t));
+      reads_now[t] = readers - events;
+      tag_done[t] = readers <= events;
+    end
+  end
+
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    free_count = '0;
+    for (int unsigned n = 0; n < UOP_LINES; n++) begin
+      run = run && tag_done[free_head[LOAD_TAG_W-1:0]+LOAD_TAG_W'(n)];
+      if (run) free_count = free_count + 1'b1;
+    end
+  end
+
+  assign tags_freed = free_count;
+
+  // A tag not yet taken needs one read, so the scan stops at the tail. A
+  // shared line counts the micro-op that took it, the next one unless a
+  // squash took it away first, and the one after when the next passes it on.
+  // A claim in the cycle the line arrives is for this line only when the
+  // line was not claimed the cycle before, since the claim then is for the
+  // line just generated.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_head <= '0;
+      for (int unsigned t = 0; t < LOAD_TAGS; t++) reads_left[t] <= 2'd1;
+    end else begin
+      free_head <= free_head + TAG_PTR_W'(free_count);
+      for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
+        reads_left[t] <= tag_done[t] ? '0 : reads_now[t][1:0];
+      end
+      for (int unsigned k = 0; k < UNIT_LINES_PER_CYCLE; k++) begin
+        if (line_valid[k] && !line_store && line[k].share) begin
+          reads_left[line_tag[k]] <= 2'd1 + 2'(!squash || share_claim_q)
+              + 2'(!squash && (share_claim_q ? share_pass_q : share_pass));
+        end
+      end
+      for (int unsigned n = 0; n < UOP_LINES; n++) begin
+        if (n < free_count) reads_left[free_head[LOAD_TAG_W-1:0]+LOAD_TAG_W'(n)] <= 2'd1;
+      end
     end
   end
 
@@ -267,20 +489,25 @@ module kok_vlsu_ldq
 
   assign merge_offset = offset[merge_idx];
 
+  logic [8*VLENB-1:0] merge_base;
+
+  assign merge_base = merge_early ? early_image : image;
+
   always_comb begin
     rotated = merge_error ? '0 : LINE_BITS'({slot_rd_data, slot_rd_data} >> (8 * merge_offset));
-    merged  = image;
+    merged  = merge_base;
     for (int unsigned j = 0; j < VLENB; j++) begin
       if (!merge_element && ((LINE_OFFSET_W + 2)'(merge_offset) + (LINE_OFFSET_W + 2)'(j))
           >> LINE_OFFSET_W == (LINE_OFFSET_W + 2)'(merge_line)) begin
         merged[8*j+:8] = rotated[8*(j%LINE_BYTES)+:8];
       end
     end
-    if (merge_element) merged = place_pieces(image, slot_rd_data, merge_pieces, merge_error);
+    if (merge_element) merged = place_pieces(merge_base, slot_rd_data, merge_pieces, merge_error);
   end
 
   always_ff @(posedge clk) begin
-    if (merge_valid && !merge_stall) image <= merged;
+    if (merge_valid && !merge_stall && !merge_early) image <= merged;
+    if (merge_valid && !merge_stall && merge_early) early_image <= merged;
   end
 
   // WRITE-BACK
@@ -324,12 +551,19 @@ module kok_vlsu_ldq
   end
 
   always_ff @(posedge clk) begin
+    // An entry taken out of order can be squashed while it is read.
     if (merge_valid && merge_last && !merge_stall) begin
-      w_idx    <= merge_idx;
-      w_image  <= merged;
-      w_needed <= {|beat_strobes(bytes[merge_idx], 1'b1), |beat_strobes(bytes[merge_idx], 1'b0)};
+      w_idx <= merge_idx;
+      w_early <= merge_early;
+      w_image <= merged;
+      w_needed <= squashed[merge_idx] ? '0 : {|beat_strobes(
+          bytes[merge_idx], 1'b1
+      ), |beat_strobes(
+          bytes[merge_idx], 1'b0
+      )};
     end else if (read_pass) begin
       w_idx <= read_idx;
+      w_early <= 1'b0;
       w_image <= image;
       w_needed <= squashed[read_idx] ? '0 : {|beat_strobes(
           bytes[read_idx], 1'b1
@@ -473,25 +707,32 @@ module kok_vlsu_ldq
   // QUEUE CONTROL
   always_ff @(posedge clk) begin
     if (rst) begin
-      head       <= '0;
-      tail       <= '0;
-      commit_ptr <= '0;
-      read_ptr   <= '0;
-      copy_ptr   <= '0;
-      gen_done   <= '0;
-      squashed   <= '0;
-      copy_done  <= '0;
+      head         <= '0;
+      tail         <= '0;
+      commit_ptr   <= '0;
+      read_ptr     <= '0;
+      copy_ptr     <= '0;
+      gen_done     <= '0;
+      squashed     <= '0;
+      copy_done    <= '0;
+      taken_early  <= '0;
+      written_back <= '0;
     end else begin
       commit_ptr <= commit_next;
       if (start_valid && !start.store) begin
-        tail                <= tail + 1'b1;
-        gen_done[tail_idx]  <= 1'b0;
-        squashed[tail_idx]  <= 1'b0;
-        copy_done[tail_idx] <= 1'b0;
+        tail                   <= tail + 1'b1;
+        gen_done[tail_idx]     <= 1'b0;
+        squashed[tail_idx]     <= 1'b0;
+        copy_done[tail_idx]    <= 1'b0;
+        taken_early[tail_idx]  <= 1'b0;
+        written_back[tail_idx] <= 1'b0;
       end
       if (end_valid && !end_info.store) gen_done[last_idx] <= 1'b1;
-      if (w_finish) head <= head + 1'b1;
-      if ((slot_rd_en && read_last) || read_pass) read_ptr <= read_ptr + 1'b1;
+      // Entries leave in order once written back, whichever path wrote them.
+      if (w_finish) written_back[w_idx] <= 1'b1;
+      if (head != tail && written_back[head[LMQ_IDX_W-1:0]]) head <= head + 1'b1;
+      if (!o_valid && o_pick) taken_early[o_pick_idx] <= 1'b1;
+      if ((in_order_rd && read_last) || read_pass || read_skip) read_ptr <= read_ptr + 1'b1;
       if (copy_skip) begin
         copy_done[copy_idx] <= 1'b1;
         copy_ptr <= copy_ptr + 1'b1;
@@ -520,10 +761,23 @@ module kok_vlsu_ldq
       pold[tail_idx]        <= start.pold;
       rob_idx[tail_idx]     <= start.rob_idx;
       offset[tail_idx]      <= start.offset;
-      first_tag[tail_idx]   <= tag_tail_ptr + TAG_PTR_W'(tags_taken);
+      first_tag[tail_idx]   <= start_first_tag;
       report_flag[tail_idx] <= 1'b0;
+      share[tail_idx]       <= start.share;
+      lines[tail_idx]       <= REQ_COUNT_W'(start.share);
     end
-    if (start_valid && !start.store) lines[tail_idx] <= '0;
+    if (rsp_valid) begin
+      got[tag_entry[rsp_tag]] <= got[tag_entry[rsp_tag]] + 1'b1;
+      for (int unsigned e = 0; e < LMQ_DEPTH; e++) begin
+        if (share[e] && rsp_tag == first_tag[e][LOAD_TAG_W-1:0]) first_arrived[e] <= 1'b1;
+      end
+    end
+    // The tag of a line shared in this cycle still shows its old arrival.
+    if (start_valid && !start.store) begin
+      got[tail_idx] <= '0;
+      first_arrived[tail_idx] <= (tags_taken == '0 && arrived[start_first_tag[LOAD_TAG_W-1:0]])
+          || (rsp_valid && rsp_tag == start_first_tag[LOAD_TAG_W-1:0]);
+    end
     if (!gen_done[last_idx]) lines[last_idx] <= lines[last_idx] + REQ_COUNT_W'(tags_taken);
     if (end_valid && !end_info.store) begin
       bytes[last_idx]       <= end_info.bytes;

@@ -54,6 +54,7 @@ package kok_vlsu_pkg;
     logic [LINE_IDX_W-1:0]  index;    // line within the micro-op, unit-stride
     logic                   element;  // strided or indexed, bytes placed by pieces
     logic                   indexed;
+    logic                   share;    // also the first line of the next micro-op
     piece_t [PIECES-1:0]    pieces;
   } gen_line_t;
 
@@ -68,6 +69,8 @@ package kok_vlsu_pkg;
     logic [MAX_FIELDS-1:0][PREG_W-1:0] field_pregs;
     logic [ROB_IDX_W-1:0]     rob_idx;
     logic [LINE_OFFSET_W-1:0] offset;   // line offset of register byte 0, zero for elements
+    logic                     share;    // first line taken from the previous micro-op
+    logic                     pass;     // a taken first line also goes on to the next micro-op
   } gen_start_t;
 
   // micro-op leaving generation

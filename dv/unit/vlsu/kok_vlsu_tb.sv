@@ -466,6 +466,13 @@ module kok_vlsu_tb;
   int squashes;
   int trims;
   int traps;
+  int early_picks;  // entries read out of order
+  int shared_lines;  // micro-ops that take their first line from the one before
+  int share_releases;  // shared lines whose next reader a squash removed
+  int first_read_latency;  // latency of the first load request, when set
+  int done_order[$];  // instruction x 8 + micro-op, in the order of done
+  longint unsigned last_write_cycle[PHYS_REGS];
+  longint unsigned done_write_cycle[$];  // last register write of each done
 
   // write-back record per destination, printed when a load mismatches
   longint unsigned wb_tag_line[PHYS_REGS][4];
@@ -502,6 +509,9 @@ module kok_vlsu_tb;
     if (dut.u_stq.push && !dut.u_stq.push_match && !dut.u_stq.push_free) overflows++;
     if (dut.u_ldreq.tags_free == 0) tag_ring_full++;
     if (dut.u_agen.probe_pass) segment_probes++;
+    if (dut.u_ldq.o_pick && !dut.u_ldq.o_valid) early_picks++;
+    if (dut.u_ldq.share_claim) shared_lines++;
+    if (dut.u_ldq.share_release) share_releases++;
     if (dut.u_agen.completing && dut.u_agen.finish_fault && dut.u_agen.g_fault_after) begin
       segment_kept_stops++;
     end
@@ -546,8 +556,10 @@ module kok_vlsu_tb;
           if (vrf.wr_strb[8*l+i]) vrf_bytes[p][16*l+8*vrf.wr_beat+i] = vrf.wr_data[64*l+8*i+:8];
         end
       end
+      last_write_cycle[p] = cycle;
     end
     if (vrf.done_valid) begin
+      record_done_order(vrf.done_preg);
       handle_done(vrf.done_preg);
       if (registers_done == 0) first_done = cycle;
       last_done = cycle;
@@ -568,6 +580,7 @@ module kok_vlsu_tb;
       tag_line_sent[lbuf.ld_tag] = line;
       r.tag = lbuf.ld_tag;
       r.due = cycle + longint'($urandom_range(max_latency, min_latency));
+      if (first_read_latency > 0 && ld_requests == 1) r.due = cycle + longint'(first_read_latency);
       r.error = bad_lines.exists(line);
       for (int b = 0; b < LINE_BYTES; b++) begin
         r.data[8*b+:8] = r.error ? 8'($urandom) : read_memory(line * LINE_BYTES + longint'(b));
@@ -987,6 +1000,12 @@ module kok_vlsu_tb;
     last_progress = cycle;
   endfunction
 
+  function automatic void record_done_order(int p);
+    if (reg_owner[p] == null || reg_writer[p] < 0) return;
+    done_order.push_back(reg_owner[p].insn.id * 8 + reg_owner[p].k);
+    done_write_cycle.push_back(last_write_cycle[p]);
+  endfunction
+
   function automatic void handle_done(int p);
     uop_c u;
     u = reg_owner[p];
@@ -1226,6 +1245,12 @@ module kok_vlsu_tb;
     for (int j = 0; j < REGB; j++) shared_v0[j] = 8'($urandom);
     ld_requests = 0;
     st_writes = 0;
+    early_picks = 0;
+    shared_lines = 0;
+    share_releases = 0;
+    first_read_latency = 0;
+    done_order.delete();
+    done_write_cycle.delete();
     registers_done = 0;
     uop_waits = 0;
     uop_gaps = 0;
@@ -1548,6 +1573,11 @@ module kok_vlsu_tb;
     max_latency = 400;
     for (int i = 0; i < 6; i++) begin
       void'(make_insn(0, 0, 8, 8 * REGB, 0, 0, SMALL_BASE + longint'(i * 8 * REGB + 7), 0));
+    end
+    // Unit-stride registers share their lines, so strided loads with a
+    // line per element fill the ring on the small build.
+    for (int i = 0; i < 2; i++) begin
+      void'(make_strided(0, 0, 1, REGB, 0, SMALL_BASE + longint'(i * 32 + 5), 64'd64));
     end
     run_test("load_tags_full");
     // the small build runs out of load queue entries before it runs out of tags
@@ -2253,6 +2283,99 @@ module kok_vlsu_tb;
     run_test(name);
   endtask
 
+  // OUT-OF-ORDER WRITE-BACK
+  // The first line of micro-op 0 returns 200 cycles late. Micro-ops 1 to 3
+  // and a strided load behind them must be written and reported done first,
+  // and micro-op 0's last register write must come after theirs.
+  task automatic test_early_writeback();
+    int late;
+    int young;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    min_latency = 4;
+    max_latency = 8;
+    first_read_latency = 200;
+    void'(make_insn(0, 3, 4, 4 * REGB / 8, 0, 0, SMALL_BASE + 64'h100, 0));
+    void'(make_strided(0, 2, 1, REGB / 4, 0, SMALL_BASE + 64'h1000, 64'd12));
+    run_test("early_writeback_across_micro_ops");
+    late  = -1;
+    young = -1;
+    foreach (done_order[i]) begin
+      if (done_order[i] == 0 && late < 0) late = i;
+      if (done_order[i] != 0 && young < 0) young = i;
+    end
+    require(early_picks > 0, "no entry was read out of order");
+    require(late >= 0 && young >= 0 && young < late,
+            "no younger micro-op was reported done before the late one");
+    require(late >= 0 && young >= 0 && done_write_cycle[young] < done_write_cycle[late],
+            "the late micro-op's last write did not follow a younger one's");
+  endtask
+
+  // Random loads and stores with line latencies from 4 to 150 cycles, so
+  // lines return in random order across micro-ops and instructions. Faults
+  // stop some instructions, and every register is checked at commit.
+  task automatic test_random_early_writeback(int fault_pages, string name);
+    int inversions;
+    int newest;
+    reset_model();
+    map_pages(fault_pages);
+    ready_percent = 85;
+    mask_sharing  = 50;
+    min_latency   = 4;
+    max_latency   = 150;
+    random_program(250, fault_pages > 0);
+    for (int i = 0; i < 40; i++) begin
+      int eew_log, uops;
+      eew_log = $urandom_range(3);
+      uops = 1 << $urandom_range(2);
+      void'(make_strided($urandom_range(1), eew_log, uops, $urandom_range(uops * (REGB >> eew_log)),
+                         $urandom_range(1), SMALL_BASE + longint'($urandom_range(8 * 4096)),
+                         $urandom_range(200)));
+    end
+    run_test(name);
+    inversions = 0;
+    newest = -1;
+    foreach (done_order[i]) begin
+      if (done_order[i] < newest) inversions++;
+      if (done_order[i] > newest) newest = done_order[i];
+    end
+    $display(
+        "  %0d entries read out of order, %0d registers done after a younger one, %0d shared lines, %0d of them left by a squash",
+        early_picks, inversions, shared_lines, share_releases);
+    require(early_picks > 0, "no entry was read out of order");
+    require(inversions > 0, "every register was done in program order");
+  endtask
+
+  // LINE SHARING
+  // Registers start 16 bytes into a line, so every register ends inside a
+  // line that the next one starts in, and on the small build every other
+  // register lies inside one line with two other readers. An older store
+  // writes only bytes of micro-op 1 in the line that micro-op 0 requests for
+  // both of them. The load must wait for it, and each line must be
+  // requested once.
+  task automatic test_shared_lines();
+    longint unsigned base;
+    int uops;
+    int line_count;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    min_latency = 20;
+    max_latency = 30;
+    base = SMALL_BASE + 64'h2010;
+    uops = 4;
+    void'(make_insn(1, 3, 1, 2, 0, 0, base + longint'(REGB), 0));
+    void'(make_insn(0, 3, uops, uops * REGB / 8, 0, 0, base, 0));
+    line_count = ((16 + uops * REGB - 1) / LINE_BYTES) + 1;
+    run_test("shared_lines_see_older_store");
+    $display("  %0d load requests for %0d lines, %0d micro-ops took a shared line, %0d load wait cycles",
+             ld_requests, line_count, shared_lines, load_waits);
+    require(shared_lines == uops - 1, "a micro-op did not take the line it shares");
+    require(ld_requests == line_count, "a shared line was requested twice");
+    require(load_waits > 0, "the shared line did not wait for the older store");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2292,6 +2415,10 @@ module kok_vlsu_tb;
     test_segment_page_crossing(1, "segment_store_fault_in_mid_segment");
     test_random_segments(200, 0, 80, "random_segments");
     test_random_segments(300, 3, 60, "random_segments_faults");
+    test_early_writeback();
+    test_random_early_writeback(0, "random_early_writeback");
+    test_random_early_writeback(3, "random_early_writeback_faults");
+    test_shared_lines();
     // The reset and rate cases print their figures, so they run in a full run alone
     if (only_test == "") begin
       test_reset_mid_traffic(700);
