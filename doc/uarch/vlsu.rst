@@ -134,31 +134,46 @@ Loads
 
 Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Indexed requests are marked ``ld_indexed``. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. A unit-stride line is rotated by the line offset of register byte 0. An element line places each of its pieces (kept per tag in a second ``kok_ram_1r1w``) at its register offset. A line that returned with ``rsp_error`` contributes zero bytes.
 
+Inactive bytes (masked off, below ``vstart``, at or past ``vl``, or past a fault) are copied from the old destination by the merge copy as soon as generation of the micro-op ends. It reads both beats of ``pold`` and writes ``pdst`` with the inverted byte mask, so the copy and the load data never write the same byte and need no ordering between them. ``pold`` stays busy only until both copy writes are accepted.
+
+A load instruction reports ``mem_done`` once for all its micro-ops, when generation of its last micro-op ends without a fault. The reorder buffer can therefore commit a load micro-op before its data is written, and its destination stays busy in ``busy_regs`` until the micro-op leaves the load queue.
+
+Out-of-order write-back
+~~~~~~~~~~~~~~~~~~~~~~~
+
 Write-back has two read paths into one merge stage and one write stage:
 
 - The in-order path takes the load micro-ops in order and reads the slots of the oldest one in tag order as they arrive, while that micro-op may still be generating. A strided micro-op at EEW 8 can make more requests than there are tags, which is why it is not held until every line has returned.
-- The out-of-order path takes a younger micro-op once every one of its lines has returned and its merge copy is done, the nearest to the oldest first, and reads its slots while the in-order path has no line to read. It keeps its own register image, so the two paths can interleave line by line. The in-order path skips a micro-op the out-of-order path has taken.
+- The out-of-order path takes a younger micro-op while the oldest waits for a line, the nearest to the oldest first. The micro-op must have ended generation, have every line returned, have its merge copy done, not be squashed, and not carry the report of a stopped load. It keeps its own register image, so the two paths interleave line by line, and its reads go ahead of in-order reads so that neither path starves the other. The in-order path skips a micro-op the out-of-order path has taken.
 
-The last line of a micro-op goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write, in whichever order the micro-ops finish. Readiness in the issue unit is kept per physical register from ``done``, so a dependent instruction can start on a register written out of order and never reads one before its ``done``. Micro-ops leave the queue in order once written back, and a destination stays busy until then.
+The last line of a micro-op goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write, in whichever order the micro-ops finish. Readiness in the issue unit is kept per physical register from ``done``, so a dependent instruction can start on a register written out of order and never reads one before its ``done``. Micro-ops leave the queue in order once written back.
 
-The merge copy is required before the out-of-order path takes a micro-op because the copy waits for its old destination to be written, and that register can be the destination of an older load that still needs the write stage. The last micro-op of a stopped load is never taken out of order, and its last line waits until no micro-op taken out of order is still being read or written, so the report follows every write of the instruction.
+We require the merge copy before the out-of-order path takes a micro-op because the copy waits for ``written`` of its old destination, and that register can be the destination of an older load that still needs the write stage. Without the rule a younger micro-op could hold the write stage while its copy waits for the older one.
 
-Tags return to the ring in order. A tag is done when every micro-op that reads it has read it or dropped it, and done tags at the head of the ring are freed, up to ``UOP_LINES`` a cycle, so tags read out of order wait for the older ones.
+Tags return to the ring in order. A tag is done when every micro-op that reads it has read it or dropped it, and done tags at the head of the ring are freed, up to ``UOP_LINES`` a cycle, so tags read out of order wait for the older ones. Every tag taken must end in one of two ways: its line is answered by the line buffer, or the request is cancelled by a squash before it is sent. The checker bounds the wait of every tag whose request has reached the request queue.
 
-Inactive bytes (masked off, below ``vstart``, at or past ``vl``, or past a fault) are copied from the old destination by the merge copy as soon as generation of the micro-op ends. It reads both beats of ``pold`` and writes ``pdst`` with the inverted byte mask, so the copy and the load data never write the same byte and need no ordering between them. ``pold`` stays busy only until both copy writes are accepted.
+Squash, faults and map restore
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A load instruction reports ``mem_done`` once for all its micro-ops, when generation of its last micro-op ends without a fault.
+Data written early only ever goes to a micro-op's own ``pdst``, which is a fresh physical register, never to ``pold``. The cases below follow from that and from the rule that registers are freed only once the unit no longer holds them.
+
+- A squash marks every uncommitted entry squashed, whether it is waiting, taken out of order, in the write stage or already written back. An entry squashed before its last line enters the write stage makes no register write. One squashed while its writes are in progress finishes them, because its ``pdst`` is held in ``busy_regs``, and rename keeps a reclaimed register in its draining set until no unit holds it. The ``done`` of a squashed entry is dropped. A ``done`` that was already decided in the squash cycle still reaches the issue unit, and it is harmless because the register is not allocated again until after the entry leaves the queue, and an allocation clears readiness.
+- Map restore returns the checkpoint map, which names each squashed load's ``pold``. That register was only read by the merge copy, so early writes of younger micro-ops never change architectural state.
+- A fault is found in generation, which is in micro-op order. When micro-op *k* of a load stops, the micro-ops before it in the instruction keep their data and may have been written early, micro-ops after it generate no line and get their whole register from ``pold``, and no younger instruction enters generation until the fault is reported. The reporting micro-op is never taken out of order, and its last line waits until nothing taken out of order is being read or written, so the report follows every write of the instruction and the trap's squash finds no younger data written early.
+- A squash from an instruction older than a load (an illegal instruction, or a store that faults) can fall while younger loads are written early. Those loads are uncommitted, so the first case applies.
 
 Shared lines
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 A unit-stride load register that ends inside a line shares that line with the next micro-op of the instruction. This is every register on the small build, where a register is half a line, and every misaligned register on the large build. The line is requested once, by the micro-op that holds the earlier part of it:
 
 - Generation marks the request as shared and widens its byte mask by every byte of the line past the register. The store filter probe then covers the next micro-op's bytes too, so an older store to either half makes the request wait.
-- The next micro-op does not generate its first line. Its load queue entry starts with the shared tag, which is the last tag taken, and reads that slot as its line 0.
+- The next micro-op does not generate its first line. Its load queue entry starts with the shared tag, which is the last tag taken, and reads that slot as its line 0. Its line count starts at one, and the line is counted as returned for it only when that tag has arrived.
 - On the small build a register that lies wholly inside the line it took passes the line on again, so one line can have three readers.
 
-The load queue counts the readers of each tag. The count is set when the shared line reaches the queue, from the readers that have started by then, and grows when a reader that passes the line on starts. A squash between two micro-ops of the instruction leaves the line without its next reader, and the count drops by one. The shared tag of an uncommitted micro-op belongs to the micro-op before it, so the squash cancels requests from the tag after it.
+The load queue counts the readers of each tag. The count is set when the shared line reaches the queue, from the readers that have started by then, and grows by one when a reader that passes the line on starts. Each reader reads the slot once or, when squashed, drops it once.
+
+A squash can take away a reader that has not started yet. The line is then open, meaning its next reader has not started, and the squash releases that reader from the count. A reader that had started and is squashed drops the tag through the in-order path like any other squashed line, once the line has arrived. The shared tag of an uncommitted micro-op belongs to the micro-op before it, so the squash cancels unsent requests from the tag after it, and the line the older reader still needs is sent and answered. Lines are shared only within one instruction, and a load micro-op commits only once its whole instruction has reported, so a squash takes every reader of a shared line or none. A release therefore happens when the squash finds the first reader generating and the second not yet started, and both the released reader and the dropped reads are counted.
 
 Stores
 ~~~~~~
