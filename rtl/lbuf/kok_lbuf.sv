@@ -477,6 +477,7 @@ module kok_lbuf
   kok_lbuf_lines u_lines (
       .clk               (clk),
       .rst               (rst),
+      .load_valid        (look_valid && look.indexed),
       .load_line         (look.line),
       .load_touch        (look.touch),
       .load_hit          (line_load_hit),
@@ -484,6 +485,7 @@ module kok_lbuf
       .load_touch_new    (line_touch_new),
       .load_temporal_new (line_temporal_new),
       .load_take         (load_take),
+      .store_valid       (store_valid),
       .store_line        (store.line),
       .store_touch       (store_touch),
       .store_hit         (line_store_hit),

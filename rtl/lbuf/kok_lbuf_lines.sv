@@ -8,6 +8,7 @@ module kok_lbuf_lines
     input logic rst,
 
     // LOAD LOOKUP
+    input  logic                   load_valid,         // indexed request in the lookup stage
     input  logic [LINE_ADDR_W-1:0] load_line,
     input  logic [ LINE_WORDS-1:0] load_touch,
     output logic                   load_hit,
@@ -17,6 +18,7 @@ module kok_lbuf_lines
     input  logic                   load_take,          // hit enters the read stage
 
     // STORE LOOKUP
+    input  logic                   store_valid,
     input  logic [LINE_ADDR_W-1:0] store_line,
     input  logic [ LINE_WORDS-1:0] store_touch,
     output logic                   store_hit,
@@ -273,10 +275,13 @@ module kok_lbuf_lines
   mask_t busy;
   logic  second_ok;
 
+  // The lookup and store registers keep their last address while empty, and
+  // a line installed since can match it. Only a request that is present makes
+  // its line busy, or a fill could wait for a victim that never frees.
   always_comb begin
     busy = '0;
-    if (load_hit) busy = busy | load_match;
-    if (store_hit) busy = busy | store_match;
+    if (load_valid && load_hit) busy = busy | load_match;
+    if (store_valid && store_hit) busy = busy | store_match;
     if (read_done) busy = busy | decode(read_idx);
     if (fetch_valid) busy = busy | decode(fetch_idx);
   end

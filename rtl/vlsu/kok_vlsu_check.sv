@@ -1,6 +1,7 @@
 // Port handshake, translation and load tag assertions of the load-store unit.
 module kok_vlsu_check
   import kok_pkg::*;
+  import kok_vlsu_pkg::*;
 (
     input logic clk,
     input logic rst,
@@ -49,7 +50,12 @@ module kok_vlsu_check
 
     input logic vlsu_idle,
     input logic loads_pending,
-    input logic stores_pending
+    input logic stores_pending,
+
+    // LOAD WAIT BOUND
+    input logic [TAG_PTR_W-1:0] tag_head,
+    input logic [TAG_PTR_W-1:0] tag_tail,
+    input logic [LOAD_TAGS-1:0] tag_arrived
 );
 
   logic                 squash_q;
@@ -163,6 +169,36 @@ module kok_vlsu_check
   assert property (@(posedge clk) disable iff (rst)
       vlsu_idle |-> !loads_pending && !stores_pending && tags_out == '0);
 
+  // LOAD WAIT BOUND
+  // A taken tag waits for its line or for the cancel of a squash. The bound
+  // lies well above a load held behind an older store that waits for commit
+  // behind a full reorder buffer of divides (32 x about 150 cycles).
+  localparam int unsigned LOAD_WAIT_BOUND = 8192;
+  localparam int unsigned WAIT_W = $clog2(LOAD_WAIT_BOUND + 1);
+
+  logic [LOAD_TAGS-1:0] tag_waiting;
+  logic [   WAIT_W-1:0] tag_wait   [LOAD_TAGS];
+
+  always_comb begin
+    for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
+      tag_waiting[t] = !tag_arrived[t]
+          && ((LOAD_TAG_W'(t) - tag_head[LOAD_TAG_W-1:0]) < LOAD_TAG_W'(tag_tail - tag_head)
+          || (tag_tail - tag_head) == TAG_PTR_W'(LOAD_TAGS));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
+      if (rst || !tag_waiting[t]) tag_wait[t] <= '0;
+      else if (tag_wait[t] != WAIT_W'(LOAD_WAIT_BOUND)) tag_wait[t] <= tag_wait[t] + 1'b1;
+    end
+  end
+
+  for (genvar t = 0; t < LOAD_TAGS; t++) begin : g_tag_wait
+    a_load_answered_in_bound :
+    assert property (@(posedge clk) disable iff (rst) tag_wait[t] != WAIT_W'(LOAD_WAIT_BOUND));
+  end
+
 endmodule
 
 bind kok_vlsu kok_vlsu_check u_vlsu_check (
@@ -206,5 +242,8 @@ bind kok_vlsu kok_vlsu_check u_vlsu_check (
     .mmu_flush_ready    (mmu_flush_ready),
     .vlsu_idle          (ctrl.vlsu_idle),
     .loads_pending      (status_loads_pending),
-    .stores_pending     (status_stores_pending)
+    .stores_pending     (status_stores_pending),
+    .tag_head           (u_ldreq.head),
+    .tag_tail           (u_ldreq.tail),
+    .tag_arrived        (u_ldreq.arrived)
 );

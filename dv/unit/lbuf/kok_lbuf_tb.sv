@@ -244,6 +244,7 @@ module kok_lbuf_tb;
   int unsigned first_cycle_loads;  // accepted in the first cycle after reset
   int unsigned second_choice;  // fills that took the second victim
   int unsigned victim_retry;  // cycles a fill found no usable victim
+  int unsigned idle_matches;  // fills whose choices matched the empty lookup and store registers
   int unsigned parked_write;  // loads that stepped aside for a write
   int unsigned parked_mshr;  // loads that stepped aside for an MSHR
   int unsigned store_forwards;  // store merges onto the previous store's line
@@ -573,6 +574,11 @@ module kok_lbuf_tb;
       if (u_dut.look_park && !u_dut.look_wait_write) parked_mshr++;
       if (u_dut.fill_take && !u_dut.u_lines.first_ok) second_choice++;
       if (u_dut.install_try && !u_dut.victim_ok) victim_retry++;
+      if (u_dut.install_try && !u_dut.look_valid && !u_dut.store_valid
+          && (u_dut.u_lines.first_q & u_dut.u_lines.store_match) != '0
+          && (u_dut.u_lines.second_q & u_dut.u_lines.load_match) != '0) begin
+        idle_matches++;
+      end
       if (u_dut.look_go && tag_busy[u_dut.look.tag] && expects[u_dut.look.tag].measured) begin
         hot_lookups++;
         if (u_dut.look_hit) hot_hits++;
@@ -827,6 +833,7 @@ module kok_lbuf_tb;
     tour_class = '{default: 0};
     second_choice = 0;
     victim_retry = 0;
+    idle_matches = 0;
     parked_write = 0;
     parked_mshr = 0;
     store_forwards = 0;
@@ -939,6 +946,31 @@ module kok_lbuf_tb;
              victim_retry);
     finish_test("pin_pressure", errors_before, event_count[EV_ALLOCATE] > 0 && second_choice > 0,
                 "no allocation or no second victim choice");
+
+    // a fill whose two victim choices are the lines that the empty store and
+    // lookup registers last named
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    u_mem.ready_pct = 100;
+    u_mem.valid_pct = 100;
+    u_mem.in_order = 1'b1;
+    begin
+      line_t base;
+      base = pool_base + line_t'(4096);
+      queue_store(base, '1);
+      drain();
+      for (int unsigned i = 0; i < BUFFER_LINES; i++) begin
+        queue_request(base + line_t'(i), LOAD_TAG_W'(i), 1'b1, '1);
+        drain();
+      end
+      queue_request(base + line_t'(BUFFER_LINES), LOAD_TAG_W'(0), 1'b1, '1);
+      queue_request(base + line_t'(1), LOAD_TAG_W'(1), 1'b0, '1);
+      drain();
+    end
+    finish_test("fill_beside_idle_registers", errors_before, idle_matches > 0,
+                "the fill's choices never matched the empty registers");
 
     // invalidations, with memory changed behind the buffer
     errors_before = errors;
