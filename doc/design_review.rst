@@ -297,3 +297,53 @@ These cases were found while the units were built, by their own tests, assertion
      - Target
      - For the cycle after a fill takes a nontemporal line, a temporal choice is held back and the fill waits.
      - Top-level ``hot_table`` on the small build
+   * - 50
+     - With unit-stride loads sharing their lines, the small build's ``gather`` program stops after about 2,670 instructions. A fill's first and second victim choices match the addresses left in the empty lookup and store registers, both count as busy, and the fill and every response behind it wait forever.
+     - Deadlock
+     - Only a request present in the lookup or store stage makes its line busy.
+     - ``unit-lbuf`` test fill_beside_idle_registers (hangs on the design before the fix), top-level ``gather`` on the small build at seed 1, and the load-store checker's bound on the wait of every load tag
+
+Review of out-of-order load write-back and shared lines
+-------------------------------------------------------
+
+Out-of-order load write-back and shared lines change the load path, so their plan was reviewed again by a reviewer who had no part in it, given the requirements and the plan. The reviewer worked the squash of a micro-op whose data is written early, a fault in an older micro-op, a WAW between two loads written out of order and a reset in mid-traffic through the plan without a fault, and reported the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - Micro-op 0 of a two-register load has no active byte in the line it would share (masked off, below ``vstart``, or past ``vl``). If it makes no request, micro-op 1 waits for a shared tag that was never taken.
+     - Deadlock
+     - None needed in the RTL. Only an emitted request marks a line shared, so micro-op 1 then requests its own first line. The plan now says so.
+     - ``unit-vlsu`` test shared_line_first_reader_inactive. Top-level masked and resumed programs (``masked_quiet``, ``trap_resume``) run on both builds, but were not checked to reach this case
+   * - 52
+     - Micro-op 0 faults or is trimmed at or before the line it would share, and micro-op 1 takes the last tag taken as its line 0.
+     - Deadlock, data corruption
+     - None needed in the RTL. A stopped micro-op emits no shared request, so micro-op 1 starts unshared. The plan now says so.
+     - ``unit-vlsu`` test shared_line_after_fault_in_micro_op_0 (misaligned base on both builds), and the checker's ``a_claim_of_shared_line``
+   * - 53
+     - Micro-op 0 reads the shared slot before micro-op 1 starts. If the count held only started readers, the tag would be freed and reused before micro-op 1 reads it.
+     - Data corruption
+     - None needed in the RTL, which counts the next reader when the line arrives. The plan stated the count wrongly and now states it, with the rule that an open line is never freed, asserted by ``a_open_line_held``.
+     - ``unit-vlsu`` test shared_line_reader_after_write_back
+   * - 54
+     - A squash in the cycle in which micro-op 1 starts could count it as started and as released, or as neither.
+     - Deadlock, data corruption
+     - None needed in the RTL. A micro-op never starts in a squash cycle, so a squash finds the reader started (dropped) or not (released). The plan now says so, and every taken tag must be freed within a bound.
+     - Assertions ``a_load_tag_freed_in_bound``, ``a_drop_of_pending_tag`` and ``a_read_of_pending_tag`` in ``unit-vlsu`` random_early_writeback_faults and the squash tests. No test steers a squash to the cycles around a start
+   * - 55
+     - A load ``done`` decided in the squash cycle reaches the issue unit after rename has freed and allocated the register again.
+     - Data corruption
+     - None needed. The register is still held by the unit in the ``done`` cycle, so rename can free it only after the issue unit has registered the ``done``, and the allocation clears readiness.
+     - Assertion ``a_done_register_held`` in ``unit-vlsu`` and every top-level run
+   * - 56
+     - A micro-op after the faulting one of a stopped load is taken out of order after the report, and its copy from ``pold`` lands after the handler reads the register.
+     - Data corruption
+     - None needed. Those micro-ops have no line, the out-of-order path takes only micro-ops with a line, and in-order write-back finishes them, copy and ``done`` included, before the reporting micro-op.
+     - Assertion ``a_report_after_early_entries``, ``unit-vlsu`` tests faults and random_early_writeback_faults

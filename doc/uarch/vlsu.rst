@@ -157,9 +157,9 @@ Squash, faults and map restore
 
 Data written early only ever goes to a micro-op's own ``pdst``, which is a fresh physical register, never to ``pold``. The cases below follow from that and from the rule that registers are freed only once the unit no longer holds them.
 
-- A squash marks every uncommitted entry squashed, whether it is waiting, taken out of order, in the write stage or already written back. An entry squashed before its last line enters the write stage makes no register write. One squashed while its writes are in progress finishes them, because its ``pdst`` is held in ``busy_regs``, and rename keeps a reclaimed register in its draining set until no unit holds it. The ``done`` of a squashed entry is dropped. A ``done`` that was already decided in the squash cycle still reaches the issue unit, and it is harmless because the register is not allocated again until after the entry leaves the queue, and an allocation clears readiness.
+- A squash marks every uncommitted entry squashed, whether it is waiting, taken out of order, in the write stage or already written back. An entry squashed before its last line enters the write stage makes no register write. One squashed while its writes are in progress finishes them, because its ``pdst`` is held in ``busy_regs``, and rename keeps a reclaimed register in its draining set until no unit holds it. The ``done`` of a squashed entry is dropped. A ``done`` that was already decided in the squash cycle still reaches the issue unit. It is harmless because the entry is still in the queue in the ``done`` cycle and leaves it one cycle later, so the register is still held then (asserted). Rename frees it at the earliest one cycle after the hold drops, which is after the issue unit has registered the ``done``, and the allocation that follows clears readiness.
 - Map restore returns the checkpoint map, which names each squashed load's ``pold``. That register was only read by the merge copy, so early writes of younger micro-ops never change architectural state.
-- A fault is found in generation, which is in micro-op order. When micro-op *k* of a load stops, the micro-ops before it in the instruction keep their data and may have been written early, micro-ops after it generate no line and get their whole register from ``pold``, and no younger instruction enters generation until the fault is reported. The reporting micro-op is never taken out of order, and its last line waits until nothing taken out of order is being read or written, so the report follows every write of the instruction and the trap's squash finds no younger data written early.
+- A fault is found in generation, which is in micro-op order. When micro-op *k* of a load stops, the micro-ops before it in the instruction keep their data and may have been written early, micro-ops after it generate no line and get their whole register from ``pold``, and no younger instruction enters generation until the fault is reported. The reporting micro-op is never taken out of order, and its last line waits until nothing taken out of order is being read or written, so the report follows every write of the instruction and the trap's squash finds no younger data written early. The micro-ops between the faulting one and the reporting one have no line, and the out-of-order path takes only micro-ops with at least one line, so they are written back in order ahead of the report, with their merge copies done and their ``done`` sent.
 - A squash from an instruction older than a load (an illegal instruction, or a store that faults) can fall while younger loads are written early. Those loads are uncommitted, so the first case applies.
 
 Shared lines
@@ -167,13 +167,14 @@ Shared lines
 
 A unit-stride load register that ends inside a line shares that line with the next micro-op of the instruction. This is every register on the small build, where a register is half a line, and every misaligned register on the large build. The line is requested once, by the micro-op that holds the earlier part of it:
 
-- Generation marks the request as shared and widens its byte mask by every byte of the line past the register. The store filter probe then covers the next micro-op's bytes too, so an older store to either half makes the request wait.
+- Generation marks the request as shared when it emits the register's last line, and widens its byte mask by every byte of the line past the register. The store filter probe then covers the next micro-op's bytes too, so an older store to either half makes the request wait.
+- Only that emitted request makes the next micro-op a sharer. A micro-op that emits no request for its last line, because no byte of it is active (masked off, below ``vstart`` or past ``vl``) or because it stopped at a fault or a trim at or before that line, shares nothing, and the next micro-op requests its own first line. A micro-op with no active byte at all still takes a line that was shared with it and reads nothing from it.
 - The next micro-op does not generate its first line. Its load queue entry starts with the shared tag, which is the last tag taken, and reads that slot as its line 0. Its line count starts at one, and the line is counted as returned for it only when that tag has arrived.
 - On the small build a register that lies wholly inside the line it took passes the line on again, so one line can have three readers.
 
-The load queue counts the readers of each tag. The count is set when the shared line reaches the queue, from the readers that have started by then, and grows by one when a reader that passes the line on starts. Each reader reads the slot once or, when squashed, drops it once.
+The load queue counts the readers of each tag. When a shared line reaches the queue its count is set to two, the micro-op that took it and the next one, whether or not the next one has started, plus one when a reader that passes the line on has already started. The count grows by one when a reader that passes the line on starts later. Each reader reads the slot once or, when squashed, drops it once. A line whose next reader has not started is open, and an open line is never freed (asserted), so a first reader that has been written back and left the queue cannot release the slot before its next reader has read it.
 
-A squash can take away a reader that has not started yet. The line is then open, meaning its next reader has not started, and the squash releases that reader from the count. A reader that had started and is squashed drops the tag through the in-order path like any other squashed line, once the line has arrived. The shared tag of an uncommitted micro-op belongs to the micro-op before it, so the squash cancels unsent requests from the tag after it, and the line the older reader still needs is sent and answered. Lines are shared only within one instruction, and a load micro-op commits only once its whole instruction has reported, so a squash takes every reader of a shared line or none. A release therefore happens when the squash finds the first reader generating and the second not yet started, and both the released reader and the dropped reads are counted.
+A micro-op never starts in the cycle of a squash, and the squash empties generation, so the squash finds the next reader either started, with an entry that is marked squashed and drops the tag, or not started. In the second case the line is open and the squash releases the reader that will never come. A line that reaches the queue in the squash cycle is counted with its taker only, plus a next reader that started in the cycle before. Every taken tag must be freed within the checker's bound, which catches a reader that is counted but never reads. The shared tag of an uncommitted micro-op belongs to the micro-op before it, so the squash cancels unsent requests from the tag after it, and the line the older reader still needs is sent and answered. Lines are shared only within one instruction, and a load micro-op commits only once its whole instruction has reported, so a squash takes every reader of a shared line or none. A release therefore happens when the squash finds the first reader generating and the second not yet started, and both the released reader and the dropped reads are counted.
 
 Stores
 ~~~~~~
@@ -327,12 +328,21 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
      - a four-register load 16 bytes into a line after a store to micro-op 1's bytes of the first
        shared line. Every micro-op after the first must take its first line from the one before,
        each line must be requested once, and the load must wait for the store
+   * - ``shared_line_first_reader_inactive``
+     - two-register loads 16 bytes into a line whose micro-op 0 is masked off, lies below
+       ``vstart``, or ends at ``vl``. Only the last shares its line
+   * - ``shared_line_after_fault_in_micro_op_0``
+     - two-register loads whose micro-op 0 faults or is trimmed at or before the line it would
+       share, at element 0 and later. It requires three traps and one trim
+   * - ``shared_line_reader_after_write_back``
+     - micro-op 1 is offered 300 cycles after micro-op 0, which has by then been written back and
+       left the queue. Two shared lines must be claimed that late
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
      - 16 aligned LMUL=8 EEW 64 loads, then stores, at a fixed 40-cycle latency with every port ready, printed as lines per cycle
 
-The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered. ``kok_vlsu_ldq_check`` asserts that no tag is read or dropped more often than it has readers, that the ring frees no tag past its tail, that each entry is written back once, that the entry taken out of order is marked and is never the last of a stopped load, that a stopped load reports only when no entry taken out of order is in flight, and that a shared line is claimed only once it is open or arriving.
+The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered. ``kok_vlsu_ldq_check`` asserts that no tag is read or dropped more often than it has readers, that the ring frees no tag past its tail, that each entry is written back once, that the entry taken out of order is marked and is never the last of a stopped load, that a stopped load reports only when no entry taken out of order is in flight, that a shared line is claimed only once it is open or arriving, and that an open line is never freed. ``kok_vlsu_check`` also bounds the wait of every taken load tag, for its line or the cancel of a squash and for its release, at 8,192 cycles each, and asserts that a register named by a load ``done`` is still held by the unit in that cycle.
 
 Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seed 1 with line sharing and out-of-order write-back in place (seeds 1, 2, 3 and 11 gave the same figures before them). Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
 

@@ -55,7 +55,12 @@ module kok_vlsu_check
     // LOAD WAIT BOUND
     input logic [TAG_PTR_W-1:0] tag_head,
     input logic [TAG_PTR_W-1:0] tag_tail,
-    input logic [LOAD_TAGS-1:0] tag_arrived
+    input logic [LOAD_TAGS-1:0] tag_arrived,
+
+    // LOAD DONE
+    input logic                 done_valid,
+    input logic [   PREG_W-1:0] done_preg,
+    input logic [PHYS_REGS-1:0] vlsu_busy
 );
 
   logic                 squash_q;
@@ -176,14 +181,16 @@ module kok_vlsu_check
   localparam int unsigned LOAD_WAIT_BOUND = 8192;
   localparam int unsigned WAIT_W = $clog2(LOAD_WAIT_BOUND + 1);
 
+  logic [LOAD_TAGS-1:0] tag_taken;
   logic [LOAD_TAGS-1:0] tag_waiting;
   logic [   WAIT_W-1:0] tag_wait   [LOAD_TAGS];
+  logic [   WAIT_W-1:0] tag_held   [LOAD_TAGS];
 
   always_comb begin
     for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
-      tag_waiting[t] = !tag_arrived[t]
-          && ((LOAD_TAG_W'(t) - tag_head[LOAD_TAG_W-1:0]) < LOAD_TAG_W'(tag_tail - tag_head)
-          || (tag_tail - tag_head) == TAG_PTR_W'(LOAD_TAGS));
+      tag_taken[t] = (LOAD_TAG_W'(t) - tag_head[LOAD_TAG_W-1:0]) < LOAD_TAG_W'(tag_tail - tag_head)
+          || (tag_tail - tag_head) == TAG_PTR_W'(LOAD_TAGS);
+      tag_waiting[t] = tag_taken[t] && !tag_arrived[t];
     end
   end
 
@@ -191,13 +198,25 @@ module kok_vlsu_check
     for (int unsigned t = 0; t < LOAD_TAGS; t++) begin
       if (rst || !tag_waiting[t]) tag_wait[t] <= '0;
       else if (tag_wait[t] != WAIT_W'(LOAD_WAIT_BOUND)) tag_wait[t] <= tag_wait[t] + 1'b1;
+      if (rst || !tag_taken[t]) tag_held[t] <= '0;
+      else if (tag_held[t] != WAIT_W'(LOAD_WAIT_BOUND)) tag_held[t] <= tag_held[t] + 1'b1;
     end
   end
 
   for (genvar t = 0; t < LOAD_TAGS; t++) begin : g_tag_wait
     a_load_answered_in_bound :
     assert property (@(posedge clk) disable iff (rst) tag_wait[t] != WAIT_W'(LOAD_WAIT_BOUND));
+
+    // Every reader must read or drop the tag, or it is never freed.
+    a_load_tag_freed_in_bound :
+    assert property (@(posedge clk) disable iff (rst) tag_held[t] != WAIT_W'(LOAD_WAIT_BOUND));
   end
+
+  // LOAD DONE
+  // Rename frees a register only once the unit no longer holds it, so a done
+  // for a held register reaches the issue unit before any new allocation.
+  a_done_register_held :
+  assert property (@(posedge clk) disable iff (rst) done_valid |-> vlsu_busy[done_preg]);
 
 endmodule
 
@@ -245,5 +264,8 @@ bind kok_vlsu kok_vlsu_check u_vlsu_check (
     .stores_pending     (status_stores_pending),
     .tag_head           (u_ldreq.head),
     .tag_tail           (u_ldreq.tail),
-    .tag_arrived        (u_ldreq.arrived)
+    .tag_arrived        (u_ldreq.arrived),
+    .done_valid         (vrf.done_valid),
+    .done_preg          (vrf.done_preg),
+    .vlsu_busy          (preg.vlsu_busy)
 );

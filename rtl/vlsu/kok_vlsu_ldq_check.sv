@@ -29,7 +29,10 @@ module kok_vlsu_ldq_check
     input logic line_shares,
     input logic share_open,
     input logic share_claim,
-    input logic share_claim_q
+    input logic share_claim_q,
+    input logic squash,
+    input logic [LOAD_TAG_W-1:0] share_tag,
+    input logic [LOAD_TAGS-1:0] tag_done
 );
 
   // TAG RELEASE
@@ -57,6 +60,13 @@ module kok_vlsu_ldq_check
   assert property (@(posedge clk) disable iff (rst) o_valid |-> taken_early[o_idx]);
 
   // SHARED LINES
+  // An open line still counts its next reader, however early the first
+  // reader has read it. The shared tag is registered as the line arrives,
+  // so the check skips that cycle.
+  a_open_line_held :
+  assert property (@(posedge clk) disable iff (rst)
+      share_open && !squash && !line_shares |-> !tag_done[share_tag]);
+
   a_one_open_share :
   assert property (@(posedge clk) disable iff (rst) line_shares |-> !share_open || share_claim_q);
 
@@ -93,5 +103,8 @@ bind kok_vlsu_ldq kok_vlsu_ldq_check u_ldq_check (
     .line_shares  (line_shares),
     .share_open   (share_open),
     .share_claim  (share_claim),
-    .share_claim_q(share_claim_q)
+    .share_claim_q(share_claim_q),
+    .squash       (squash),
+    .share_tag    (share_tag),
+    .tag_done     (tag_done)
 );

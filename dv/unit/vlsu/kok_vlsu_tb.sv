@@ -153,6 +153,8 @@ module kok_vlsu_tb;
   class insn_c;
     int id;
     bit store;
+    int second_delay;  // cycles from micro-op 0 to the offer of micro-op 1
+    longint unsigned first_cycle;
     int fields;  // segment fields, one for a plain access
     int regs;  // registers of one field
     int data_regs[$];  // field registers of a segment store, field-major
@@ -469,6 +471,7 @@ module kok_vlsu_tb;
   int early_picks;  // entries read out of order
   int shared_lines;  // micro-ops that take their first line from the one before
   int share_releases;  // shared lines whose next reader a squash removed
+  int late_claims;  // shared lines claimed after every older entry left the queue
   int first_read_latency;  // latency of the first load request, when set
   int done_order[$];  // instruction x 8 + micro-op, in the order of done
   longint unsigned last_write_cycle[PHYS_REGS];
@@ -512,6 +515,7 @@ module kok_vlsu_tb;
     if (dut.u_ldq.o_pick && !dut.u_ldq.o_valid) early_picks++;
     if (dut.u_ldq.share_claim) shared_lines++;
     if (dut.u_ldq.share_release) share_releases++;
+    if (dut.u_ldq.share_claim && dut.u_ldq.head == dut.u_ldq.tail) late_claims++;
     if (dut.u_agen.completing && dut.u_agen.finish_fault && dut.u_agen.g_fault_after) begin
       segment_kept_stops++;
     end
@@ -775,6 +779,7 @@ module kok_vlsu_tb;
     if (rob_list.size() >= ROB_ENTRIES) return;
     insn = insns[next_insn];
     if (hold_dispatch && insn != hold_insn) return;
+    if (next_uop == 1 && cycle < insn.first_cycle + longint'(insn.second_delay)) return;
     need = insn.store ? 1 : 2;
     if (next_uop == 0 && insn.masked) need++;
     if (next_uop == 0 && is_indexed(insn)) need += index_reg_count(insn);
@@ -782,6 +787,7 @@ module kok_vlsu_tb;
     if (free_count() < need) return;
 
     if (next_uop == 0) begin
+      insn.first_cycle = cycle;
       insn.issued = 0;
       insn.committed = 0;
       insn.mask_reg = -1;
@@ -1248,6 +1254,7 @@ module kok_vlsu_tb;
     early_picks = 0;
     shared_lines = 0;
     share_releases = 0;
+    late_claims = 0;
     first_read_latency = 0;
     done_order.delete();
     done_write_cycle.delete();
@@ -2376,6 +2383,62 @@ module kok_vlsu_tb;
     require(load_waits > 0, "the shared line did not wait for the older store");
   endtask
 
+  // A first reader with no active byte in its last line makes no shared
+  // request, so the next micro-op requests its own first line. Only the load
+  // whose vl ends with micro-op 0 shares.
+  task automatic test_shared_first_reader_inactive();
+    insn_c insn;
+    int per_reg;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    min_latency = 10;
+    max_latency = 30;
+    per_reg = REGB / 8;
+    insn = make_insn(0, 3, 2, 2 * per_reg, 0, 1, SMALL_BASE + 64'h210, 0);
+    for (int e = 0; e < 2 * per_reg; e++) insn.v0[e/8][e%8] = (e >= per_reg);
+    void'(make_insn(0, 3, 2, 2 * per_reg, per_reg, 0, SMALL_BASE + 64'h410, 0));
+    void'(make_insn(0, 3, 2, per_reg, 0, 0, SMALL_BASE + 64'h610, 0));
+    run_test("shared_line_first_reader_inactive");
+    require(shared_lines == 1, $sformatf("%0d shared lines, one expected", shared_lines));
+  endtask
+
+  // Micro-op 0 stops before or at the line it would share, by a fault and by
+  // a fault-only-first trim. Micro-op 1 must not wait for that line.
+  task automatic test_shared_line_fault();
+    longint unsigned hole;
+    int per_reg;
+    reset_model();
+    map_pages(0);
+    hole = (SMALL_BASE >> 12) + 5;
+    small_pages.delete(hole);
+    per_reg = REGB / 8;
+    void'(make_insn(0, 3, 2, 2 * per_reg, 0, 0, (hole << 12) - 64'd16, 0));
+    void'(make_insn(0, 3, 2, 2 * per_reg, 0, 0, (hole << 12) + 64'd16, 0));
+    void'(make_insn(0, 3, 2, 2 * per_reg, 0, 0, (hole << 12) - 64'd16, 1));
+    void'(make_insn(0, 3, 2, 2 * per_reg, 0, 0, (hole << 12) + 64'd16, 1));
+    void'(make_insn(0, 3, 2, 2 * per_reg, 0, 0, SMALL_BASE + 64'h10, 0));
+    run_test("shared_line_after_fault_in_micro_op_0");
+    require(traps == 3 && trims == 1, $sformatf("%0d traps and %0d trims", traps, trims));
+  endtask
+
+  // Micro-op 1 is offered 300 cycles after micro-op 0, which has then been
+  // written back and left the queue. The shared tag must still hold its line.
+  task automatic test_shared_line_late_reader();
+    insn_c insn;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    min_latency = 10;
+    max_latency = 20;
+    insn = make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h810, 0);
+    insn.second_delay = 300;
+    insn = make_insn(0, 0, 4, 4 * REGB, 0, 0, SMALL_BASE + 64'h1c30, 0);
+    insn.second_delay = 300;
+    run_test("shared_line_reader_after_write_back");
+    require(late_claims >= 2, $sformatf("%0d shared lines claimed late", late_claims));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2419,6 +2482,9 @@ module kok_vlsu_tb;
     test_random_early_writeback(0, "random_early_writeback");
     test_random_early_writeback(3, "random_early_writeback_faults");
     test_shared_lines();
+    test_shared_first_reader_inactive();
+    test_shared_line_fault();
+    test_shared_line_late_reader();
     // The reset and rate cases print their figures, so they run in a full run alone
     if (only_test == "") begin
       test_reset_mid_traffic(700);
