@@ -336,7 +336,7 @@ Out-of-order load write-back and shared lines change the load path, so their pla
      - A squash in the cycle in which micro-op 1 starts could count it as started and as released, or as neither.
      - Deadlock, data corruption
      - None needed in the RTL. A micro-op never starts in a squash cycle, so a squash finds the reader started (dropped) or not (released). The plan now says so, and every taken tag must be freed within a bound.
-     - Assertions ``a_load_tag_freed_in_bound``, ``a_drop_of_pending_tag`` and ``a_read_of_pending_tag`` in ``unit-vlsu`` random_early_writeback_faults and the squash tests. No test steers a squash to the cycles around a start
+     - ``unit-vlsu`` test shared_line_released_by_squash, and assertions ``a_load_tag_freed_in_bound``, ``a_drop_of_pending_tag`` and ``a_read_of_pending_tag`` in every ``unit-vlsu`` test. No test steers a squash to the cycles just around a start
    * - 55
      - A load ``done`` decided in the squash cycle reaches the issue unit after rename has freed and allocated the register again.
      - Data corruption

@@ -337,6 +337,10 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
    * - ``shared_line_reader_after_write_back``
      - micro-op 1 is offered 300 cycles after micro-op 0, which has by then been written back and
        left the queue. Two shared lines must be claimed that late
+   * - ``shared_line_released_by_squash``
+     - a store to a read-only page traps, and its squash comes 30 cycles after its commit, when
+       micro-op 0 of the load behind it has taken a shared line and micro-op 1 is not yet offered.
+       The squash must release that reader
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
@@ -373,7 +377,7 @@ Known limits
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
 - Lines are shared only between micro-ops of one unit-stride instruction. Two instructions that read the same line request it twice, and strided and indexed micro-ops never share.
-- No test has yet squashed a load between two micro-ops that share a line, so the release of that line's last reader is untested (``random_early_writeback_faults`` shares about 200 lines and releases none).
+- Only the directed test ``shared_line_released_by_squash`` releases a shared line by a squash. The random tests share about 180 lines each and release none, and no test steers a squash to the cycles just before or after a reader starts.
 - The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.
 - The out-of-order path reads a micro-op only when all its lines have returned, and only while the in-order path has no line to read, so a micro-op whose lines trickle in still waits for the older ones.
 - Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.

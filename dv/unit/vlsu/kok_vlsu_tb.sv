@@ -449,6 +449,8 @@ module kok_vlsu_tb;
 
   // CONTROL STATE
   bit squash_pending;
+  int squash_delay;  // cycles from the trapping commit to the squash
+  longint unsigned squash_at;
   longint unsigned squash_cycle;
   insn_c trap_insn;
   bit hold_dispatch;  // fault-only-first or trap in progress
@@ -704,9 +706,11 @@ module kok_vlsu_tb;
     n_squash = 1'b0;
     n_commit_mem = '0;
     if (squash_pending) begin
-      do_squash();
-      n_squash = 1'b1;
-      squash_pending = 0;
+      if (cycle >= squash_at) begin
+        do_squash();
+        n_squash = 1'b1;
+        squash_pending = 0;
+      end
     end else begin
       commit_some();
     end
@@ -1063,6 +1067,7 @@ module kok_vlsu_tb;
         if (u.insn.stopped && !u.insn.trim) begin
           traps++;
           squash_pending = 1;
+          squash_at = cycle + longint'(squash_delay);
           trap_insn = u.insn;
           break;
         end
@@ -1275,6 +1280,7 @@ module kok_vlsu_tb;
     next_uop = 0;
     rob_next = 0;
     squash_pending = 0;
+    squash_delay = 0;
     hold_dispatch = 0;
     uop_presented = 0;
     mmu_outstanding = 0;
@@ -2439,6 +2445,32 @@ module kok_vlsu_tb;
     require(late_claims >= 2, $sformatf("%0d shared lines claimed late", late_claims));
   endtask
 
+  // A store to a read-only page traps, and the squash comes 30 cycles after
+  // its commit. The load behind it has generated micro-op 0, which shares its
+  // last line, while micro-op 1 is not offered yet, so the squash releases
+  // the reader that never starts.
+  task automatic test_shared_line_squash_release();
+    longint unsigned page;
+    reset_model();
+    map_pages(0);
+    page = (SMALL_BASE >> 12) + 4;
+    small_pages[page].writable = 0;
+    ready_percent = 100;
+    min_latency = 10;
+    max_latency = 20;
+    squash_delay = 30;
+    void'(make_insn(1, 3, 1, REGB / 8, 0, 0, page << 12, 0));
+    begin
+      insn_c insn;
+      insn = make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h10, 0);
+      insn.second_delay = 300;
+    end
+    void'(make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h2010, 0));
+    run_test("shared_line_released_by_squash");
+    require(traps == 1 && share_releases > 0,
+            $sformatf("%0d traps and %0d shared lines released", traps, share_releases));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2485,6 +2517,7 @@ module kok_vlsu_tb;
     test_shared_first_reader_inactive();
     test_shared_line_fault();
     test_shared_line_late_reader();
+    test_shared_line_squash_release();
     // The reset and rate cases print their figures, so they run in a full run alone
     if (only_test == "") begin
       test_reset_mid_traffic(700);
