@@ -24,7 +24,7 @@ We add two rules that the paper does not need, because our buffer holds far fewe
      - 16
    * - Writes awaiting B (``WRITES_OUTSTANDING``)
      - 32
-     - 8
+     - 16
    * - Detection table entries
      - 32
      - 32
@@ -153,7 +153,7 @@ Ordering
    * - Load hit and store hit in the same cycle
      - The load hit goes. The store waits a cycle, and the lookup stage then holds for a cycle.
    * - Hit and fill victim on the same line index in one cycle
-     - The fill takes its second choice, or waits a cycle if that is also busy
+     - The fill takes its second choice, or waits a cycle if that is also busy. Only an indexed load in the lookup stage or a store in the store stage makes its line busy. The stage registers keep their last address while empty, and a line installed since may match it.
 
 A read and a write of the same line are therefore never outstanding on AXI together, and a request that joins an MSHR always gets data newer than every store acknowledged before it was accepted.
 
@@ -332,6 +332,8 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
      - Sparse lines touched once beside a hot table
    * - ``pin_pressure``
      - Hits and store updates on twice the buffer size at short latency, which must exercise the second victim choice
+   * - ``fill_beside_idle_registers``
+     - A store and a bypass load leave the addresses of the oldest two lines in the empty store and lookup registers while a fill is in flight. The fill must find those lines free
    * - ``invalidate``
      - Invalidations of one line and of all lines, and memory changed behind the buffer before an invalidation
    * - ``errors``

@@ -348,7 +348,7 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
 
 The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered. ``kok_vlsu_ldq_check`` asserts that no tag is read or dropped more often than it has readers, that the ring frees no tag past its tail, that each entry is written back once, that the entry taken out of order is marked and is never the last of a stopped load, that a stopped load reports only when no entry taken out of order is in flight, that a shared line is claimed only once it is open or arriving, and that an open line is never freed. ``kok_vlsu_check`` also bounds the wait of every taken load tag, for its line or the cancel of a squash and for its release, at 8,192 cycles each, and asserts that a register named by a load ``done`` is still held by the unit in that cycle.
 
-Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seed 1 with line sharing and out-of-order write-back in place (seeds 1, 2, 3 and 11 gave the same figures before them). Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
+Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seed 1. Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +376,7 @@ Known limits
   buffer is 8 Kbit of flops on the large build.
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
+- A unit-stride store register is written as its own line write. On the small build a register is half a line, so a stream of stores writes every line twice, and the stores of axpy need as many W beats as its loads need R beats. With the rename stalls that follow, axpy reaches 76.1% of the read-port bound on the small build (``make test BUILD=small``, ``axpy``). Merging the two halves of a line in the store queue is the planned fix.
 - Lines are shared only between micro-ops of one unit-stride instruction. Two instructions that read the same line request it twice, and strided and indexed micro-ops never share.
 - Only the directed test ``shared_line_released_by_squash`` releases a shared line by a squash. The random tests share about 180 lines each and release none, and no test steers a squash to the cycles just before or after a reader starts.
 - The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.

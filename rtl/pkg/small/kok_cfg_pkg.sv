@@ -10,7 +10,7 @@ package kok_cfg_pkg;
   localparam int unsigned UTLB_ENTRIES = 16;
   localparam int unsigned BUFFER_LINES = 8;
   localparam int unsigned READ_IDS = 16;
-  localparam int unsigned WRITES_OUTSTANDING = 8;
+  localparam int unsigned WRITES_OUTSTANDING = 16;
   localparam int unsigned DETECT_ENTRIES = 32;
   localparam int unsigned LOAD_TAGS = 32;
   localparam int unsigned STORE_QUEUE = 64;
