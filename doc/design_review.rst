@@ -321,12 +321,12 @@ Out-of-order load write-back and shared lines change the load path, so their pla
      - Micro-op 0 of a two-register load has no active byte in the line it would share (masked off, below ``vstart``, or past ``vl``). If it makes no request, micro-op 1 waits for a shared tag that was never taken.
      - Deadlock
      - None needed in the RTL. Only an emitted request marks a line shared, so micro-op 1 then requests its own first line. The plan now says so.
-     - ``unit-vlsu`` test shared_line_first_reader_inactive. Top-level masked and resumed programs (``masked_quiet``, ``trap_resume``) run on both builds, but were not checked to reach this case
+     - ``unit-vlsu`` test shared_line_first_reader_inactive, and the top-level program ``shared_lines`` (first register masked off, below ``vstart``, and alone inside ``vl``)
    * - 52
      - Micro-op 0 faults or is trimmed at or before the line it would share, and micro-op 1 takes the last tag taken as its line 0.
      - Deadlock, data corruption
      - None needed in the RTL. A stopped micro-op emits no shared request, so micro-op 1 starts unshared. The plan now says so.
-     - ``unit-vlsu`` test shared_line_after_fault_in_micro_op_0 (misaligned base on both builds), and the checker's ``a_claim_of_shared_line``
+     - ``unit-vlsu`` test shared_line_after_fault_in_micro_op_0 (misaligned base on both builds), the top-level program ``shared_lines`` (fault at element 2 and at element 0, trim at element 2), and the checker's ``a_claim_of_shared_line``
    * - 53
      - Micro-op 0 reads the shared slot before micro-op 1 starts. If the count held only started readers, the tag would be freed and reused before micro-op 1 reads it.
      - Data corruption
