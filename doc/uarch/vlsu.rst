@@ -27,7 +27,8 @@ Structure
      - load tag ring, request payload per tag, in-order send with the store wait
    * - Load queue
      - ``kok_vlsu_ldq``
-     - load micro-op queue, data slots, merge copies, rotation and register write-back
+     - load micro-op queue, data slots, tag release, shared lines, merge copies, rotation and
+       register write-back in and out of order
    * - Store queue
      - ``kok_vlsu_stq``
      - store micro-op queue, store address queue, store filter, segment images, drain and
@@ -142,11 +143,49 @@ always use different slots.
 Loads
 ~~~~~
 
-Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Indexed requests are marked ``ld_indexed``. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. Write-back takes the load micro-ops in order and reads the slots of the oldest one in tag order as they arrive, while that micro-op may still be generating. A strided micro-op at EEW 8 can make more requests than there are tags, which is why it is not held until every line has returned. A unit-stride line is rotated by the line offset of register byte 0. An element line places each of its pieces (kept per tag in a second ``kok_ram_1r1w``) at its register offset. The last line goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write. A line that returned with ``rsp_error`` contributes zero bytes.
+Load tags are handed out as a ring, and requests leave for the line buffer in tag order, at most one per cycle. Indexed requests are marked ``ld_indexed``. Returned lines are written into a data slot per tag (``kok_ram_1r1w``, one line wide) in any order. A unit-stride line is rotated by the line offset of register byte 0. An element line places each of its pieces (kept per tag in a second ``kok_ram_1r1w``) at its register offset. A line that returned with ``rsp_error`` contributes zero bytes.
 
 Inactive bytes (masked off, below ``vstart``, at or past ``vl``, or past a fault) are copied from the old destination by the merge copy as soon as generation of the micro-op ends. It reads both beats of ``pold`` and writes ``pdst`` with the inverted byte mask, so the copy and the load data never write the same byte and need no ordering between them. ``pold`` stays busy only until both copy writes are accepted.
 
-A load instruction reports ``mem_done`` once for all its micro-ops, when generation of its last micro-op ends without a fault.
+A load instruction reports ``mem_done`` once for all its micro-ops, when generation of its last micro-op ends without a fault. The reorder buffer can therefore commit a load micro-op before its data is written, and its destination stays busy in ``busy_regs`` until the micro-op leaves the load queue.
+
+Out-of-order write-back
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Write-back has two read paths into one merge stage and one write stage:
+
+- The in-order path takes the load micro-ops in order and reads the slots of the oldest one in tag order as they arrive, while that micro-op may still be generating. A strided micro-op at EEW 8 can make more requests than there are tags, which is why it is not held until every line has returned.
+- The out-of-order path takes a younger micro-op while the oldest waits for a line, the nearest to the oldest first. The micro-op must have ended generation, have every line returned, have its merge copy done, not be squashed, and not carry the report of a stopped load. It keeps its own register image, so the two paths interleave line by line, and its reads go ahead of in-order reads so that neither path starves the other. The in-order path skips a micro-op the out-of-order path has taken.
+
+The last line of a micro-op goes straight into the write stage, waiting in the merge stage while that stage is busy. The write stage writes both beats with the active bytes as strobes and reports ``done`` for the destination in the cycle after its last write, in whichever order the micro-ops finish. Readiness in the issue unit is kept per physical register from ``done``, so a dependent instruction can start on a register written out of order and never reads one before its ``done``. Micro-ops leave the queue in order once written back.
+
+We require the merge copy before the out-of-order path takes a micro-op because the copy waits for ``written`` of its old destination, and that register can be the destination of an older load that still needs the write stage. Without the rule a younger micro-op could hold the write stage while its copy waits for the older one.
+
+Tags return to the ring in order. A tag is done when every micro-op that reads it has read it or dropped it, and done tags at the head of the ring are freed, up to ``UOP_LINES`` a cycle, so tags read out of order wait for the older ones. Every tag taken must end in one of two ways: its line is answered by the line buffer, or the request is cancelled by a squash before it is sent. The checker bounds the wait of every tag whose request has reached the request queue.
+
+Squash, faults and map restore
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Data written early only ever goes to a micro-op's own ``pdst``, which is a fresh physical register, never to ``pold``. The cases below follow from that and from the rule that registers are freed only once the unit no longer holds them.
+
+- A squash marks every uncommitted entry squashed, whether it is waiting, taken out of order, in the write stage or already written back. An entry squashed before its last line enters the write stage makes no register write. One squashed while its writes are in progress finishes them, because its ``pdst`` is held in ``busy_regs``, and rename keeps a reclaimed register in its draining set until no unit holds it. The ``done`` of a squashed entry is dropped. A ``done`` that was already decided in the squash cycle still reaches the issue unit. It is harmless because the entry is still in the queue in the ``done`` cycle and leaves it one cycle later, so the register is still held then (asserted). Rename frees it at the earliest one cycle after the hold drops, which is after the issue unit has registered the ``done``, and the allocation that follows clears readiness.
+- Map restore returns the checkpoint map, which names each squashed load's ``pold``. That register was only read by the merge copy, so early writes of younger micro-ops never change architectural state.
+- A fault is found in generation, which is in micro-op order. When micro-op *k* of a load stops, the micro-ops before it in the instruction keep their data and may have been written early, micro-ops after it generate no line and get their whole register from ``pold``, and no younger instruction enters generation until the fault is reported. The reporting micro-op is never taken out of order, and its last line waits until nothing taken out of order is being read or written, so the report follows every write of the instruction and the trap's squash finds no younger data written early. The micro-ops between the faulting one and the reporting one have no line, and the out-of-order path takes only micro-ops with at least one line, so they are written back in order ahead of the report, with their merge copies done and their ``done`` sent.
+- A squash from an instruction older than a load (an illegal instruction, or a store that faults) can fall while younger loads are written early. Those loads are uncommitted, so the first case applies.
+
+Shared lines
+^^^^^^^^^^^^
+
+A unit-stride load register that ends inside a line shares that line with the next micro-op of the instruction. This is every register on the small build, where a register is half a line, and every misaligned register on the large build. The line is requested once, by the micro-op that holds the earlier part of it:
+
+- Generation marks the request as shared when it emits the register's last line, and widens its byte mask by every byte of the line past the register. The store filter probe then covers the next micro-op's bytes too, so an older store to either half makes the request wait.
+- Only that emitted request makes the next micro-op a sharer. A micro-op that emits no request for its last line, because no byte of it is active (masked off, below ``vstart`` or past ``vl``) or because it stopped at a fault or a trim at or before that line, shares nothing, and the next micro-op requests its own first line. A micro-op with no active byte at all still takes a line that was shared with it and reads nothing from it.
+- The next micro-op does not generate its first line. Its load queue entry starts with the shared tag, which is the last tag taken, and reads that slot as its line 0. Its line count starts at one, and the line is counted as returned for it only when that tag has arrived.
+- On the small build a register that lies wholly inside the line it took passes the line on again, so one line can have three readers.
+
+The load queue counts the readers of each tag. When a shared line reaches the queue its count is set to two, the micro-op that took it and the next one, whether or not the next one has started, plus one when a reader that passes the line on has already started. The count grows by one when a reader that passes the line on starts later. Each reader reads the slot once or, when squashed, drops it once. A line whose next reader has not started is open, and an open line is never freed (asserted), so a first reader that has been written back and left the queue cannot release the slot before its next reader has read it.
+
+A micro-op never starts in the cycle of a squash, and the squash empties generation, so the squash finds the next reader either started, with an entry that is marked squashed and drops the tag, or not started. In the second case the line is open and the squash releases the reader that will never come. A line that reaches the queue in the squash cycle is counted with its taker only, plus a next reader that started in the cycle before. Every taken tag must be freed within the checker's bound, which catches a reader that is counted but never reads. The shared tag of an uncommitted micro-op belongs to the micro-op before it, so the squash cancels unsent requests from the tag after it, and the line the older reader still needs is sent and answered. Lines are shared only within one instruction, and a load micro-op commits only once its whole instruction has reported, so a squash takes every reader of a shared line or none. A release therefore happens when the squash finds the first reader generating and the second not yet started, and both the released reader and the dropped reads are counted.
 
 Stores
 ~~~~~~
@@ -289,14 +328,38 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
    * - ``random_segments``, ``random_segments_faults``
      - 200 and 300 random segment accesses of every kind mixed with plain ones, with faults and
        fault-only-first segment loads
+   * - ``early_writeback_across_micro_ops``
+     - the first line of micro-op 0 returns 200 cycles late, and micro-ops 1 to 3 and a strided load
+       behind them must be reported done, and their last register writes made, before micro-op 0
+   * - ``random_early_writeback``, ``random_early_writeback_faults``
+     - 290 random unit-stride and strided loads and stores with line latencies from 4 to 150
+       cycles, the second with faults. Some micro-op must be taken out of order and some register
+       must be done after a younger one
+   * - ``shared_lines_see_older_store``
+     - a four-register load 16 bytes into a line after a store to micro-op 1's bytes of the first
+       shared line. Every micro-op after the first must take its first line from the one before,
+       each line must be requested once, and the load must wait for the store
+   * - ``shared_line_first_reader_inactive``
+     - two-register loads 16 bytes into a line whose micro-op 0 is masked off, lies below
+       ``vstart``, or ends at ``vl``. Only the last shares its line
+   * - ``shared_line_after_fault_in_micro_op_0``
+     - two-register loads whose micro-op 0 faults or is trimmed at or before the line it would
+       share, at element 0 and later. It requires three traps and one trim
+   * - ``shared_line_reader_after_write_back``
+     - micro-op 1 is offered 300 cycles after micro-op 0, which has by then been written back and
+       left the queue. Two shared lines must be claimed that late
+   * - ``shared_line_released_by_squash``
+     - a store to a read-only page traps, and its squash comes 30 cycles after its commit, when
+       micro-op 0 of the load behind it has taken a shared line and micro-op 1 is not yet offered.
+       The squash must release that reader
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
      - 16 aligned LMUL=8 EEW 64 loads, then stores, at a fixed 40-cycle latency with every port ready, printed as lines per cycle
 
-The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered.
+The bound checker ``kok_vlsu_check`` asserts handshake stability on every port, no commit in the cycle of a squash, one MMU request outstanding, no flush during a translation, no load tag reused before its response, no empty store write and an idle flag that implies nothing pending. ``kok_vlsu_egen_check`` asserts that the index group queue and buffers never overflow, that an unfinished indexed micro-op always has an index register to come, and that a request is consumed only when one is offered. ``kok_vlsu_ldq_check`` asserts that no tag is read or dropped more often than it has readers, that the ring frees no tag past its tail, that each entry is written back once, that the entry taken out of order is marked and is never the last of a stopped load, that a stopped load reports only when no entry taken out of order is in flight, that a shared line is claimed only once it is open or arriving, and that an open line is never freed. ``kok_vlsu_check`` also bounds the wait of every taken load tag, for its line or the cancel of a squash and for its release, at 8,192 cycles each, and asserts that a register named by a load ``done`` is still held by the unit in that cycle.
 
-Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seeds 1, 2, 3 and 11 (the same on each). Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
+Rates at a fixed 40-cycle line latency with every port ready and two commits a cycle, measured by ``make test TESTS=unit-vlsu`` on seed 1. Load rates are taken from the first register written to the last, which leaves the first round trip out. The unit-stride target is one line per cycle on each side on the large build and one 16-byte AXI beat per cycle (0.25 lines) on the small one. The gather figure is the unit's own, with every request answered as a miss, and is not the top-level gather target.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +377,7 @@ Rates at a fixed 40-cycle line latency with every port ready and two commits a c
      - 0.251 (target 0.25)
      - 0.720
 
-On the small build a register is half a line, so the unit-stride figures count each line once although it is requested twice (see below).
+On the small build a register is half a line, and each line is requested once for the two registers that share it.
 
 Known limits
 ------------
@@ -323,8 +386,11 @@ Known limits
   reads one piece per cycle from the segment images.
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
-- Load write-back is in micro-op order, so a late line of one micro-op holds back the registers behind it.
-- A load of a line that a misaligned register shares with the next register is requested once per micro-op. On the small build every aligned register is half a line, so each line is read twice.
+- A unit-stride store register is written as its own line write. On the small build a register is half a line, so a stream of stores writes every line twice, and the stores of axpy need as many W beats as its loads need R beats. With the rename stalls that follow, axpy reaches 76.1% of the read-port bound on the small build (``make test BUILD=small``, ``axpy``). Merging the two halves of a line in the store queue is the planned fix.
+- Lines are shared only between micro-ops of one unit-stride instruction. Two instructions that read the same line request it twice, and strided and indexed micro-ops never share.
+- Only the directed test ``shared_line_released_by_squash`` releases a shared line by a squash. The random tests share about 180 lines each and release none, and no test steers a squash to the cycles just before or after a reader starts.
+- The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.
+- The out-of-order path reads a micro-op only when all its lines have returned, and only while the in-order path has no line to read, so a micro-op whose lines trickle in still waits for the older ones.
 - Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.
