@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the last two tables. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the last two tables. Rows 50 to 52 were found by working cases through the narrowing design while it was built, not by an outside reviewer. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -297,3 +297,18 @@ These cases were found while the units were built, by their own tests, assertion
      - Target
      - For the cycle after a fill takes a nontemporal line, a temporal choice is held back and the fill waits.
      - Top-level ``hot_table`` on the small build
+   * - 50
+     - ``vnsrl.wi v8, v16, 1`` at LMUL 2 is four micro-ops in two pairs. Rename kept the chain of the first pair open after its second micro-op mapped v8, so the first micro-op of the second pair read the first pair's chain register as old vd instead of v9.
+     - Data corruption
+     - A micro-op that maps its destination closes the chain.
+     - ``unit-seq`` test narrow_pairs_overlap (the old vd of every micro-op of a ``vnsrl.wv`` at LMUL 4), and the top-level narrowing programs on both builds
+   * - 51
+     - Two narrowing micro-ops in one pipe, two cycles apart. With one result register per lane the second micro-op's beat 0 replaces it in the cycle the first micro-op's destination beat 1 is still being written.
+     - Data corruption
+     - Beat 0 results wait in a register of their own, and the result register that the pack reads loads both beats at once with beat 1, so it holds through both destination writes.
+     - ``unit-exec`` random narrowing mix, top-level ``rgen_widen_1`` and ``rgen_widen_2``
+   * - 52
+     - A masked ``vnclip.wv`` whose element in another lane saturates while the element under the lane's own bytes is inactive. Saturation checked against the lane's own active bytes sets or misses vxsat.
+     - Data corruption
+     - Each pipe forms the activity of the destination elements of its own result bytes and reports saturation against that.
+     - ``unit-exec`` checks vxsat of every narrowing clip, top-level ``vxsat_read`` and ``fixed_point``

@@ -127,8 +127,9 @@ micro-op occupies its pipe for two cycles and consecutive micro-ops of one
 instruction alternate between the pipes. An unmasked micro-op selected in
 cycle S reads its first beat in S+2, in the pipe whose phase that is. A masked
 micro-op reads v0 in S+2 and its first beat in S+3, so it goes to the other
-pipe and claims that pipe's next read slot. A spread micro-op (an extension
-or a widening add or subtract) does the same with its narrow sources. Because
+pipe and claims that pipe's next read slot. A spread micro-op (an extension,
+a widening add or subtract, or a narrowing ``.wv`` op) does the same with its
+narrow sources. Because
 the two pipes are always one beat apart, their source reads fall in
 different banks and so do their writes.
 
@@ -184,10 +185,10 @@ source reads, and a masked micro-op with two spread sources adds two.
    * - cross-lane result write, granted in cycle G
      - G+2
      - G+3
-   * - old vd read of a compare or carry-out
+   * - old vd read of a compare, carry-out or narrowing op
      - S+5
      - S+6
-   * - vd write of a compare or carry-out
+   * - vd write of a compare, carry-out or narrowing op
      - S+6
      - S+7
    * - load-store port read or write, accepted in cycle A
@@ -210,8 +211,8 @@ set again by the writer:
 
 * An integer pipe micro-op wakes its destination at the end of R0+1, where R0
   is its first read cycle. A consumer selected in R0+2 reads its first operand
-  (or v0) in R0+4, after the last write in R0+3. A compare or carry-out writes
-  two cycles later and wakes at the end of R0+3.
+  (or v0) in R0+4, after the last write in R0+3. A compare, carry-out or
+  narrowing op writes two cycles later and wakes at the end of R0+3.
 * A cross-lane result wakes its destination at the end of G+1, where G is
   the cycle its write is granted, and sets ``written`` at the end of G+3.
 * ``vrf.done_valid`` is registered at the boundary. A load sets readiness one
@@ -343,8 +344,10 @@ and one in two cross-lane micro-ops carries a source group of one to eight
 registers, which the load-store side holds until the micro-op is done. The random mix also holds the
 fixed-point ops with every ``vxrm``, the multiply and multiply-add ops,
 divides (with zero divisors), ``vadc``, ``vsbc``, ``vid``, ``vmv.s.x``, the
-mask logical ops, and compares and carry-outs at every LMUL as renamed mask
-chains. Every write of the multiply and divide pipes and of mask results is
+mask logical ops, compares and carry-outs at every LMUL as renamed mask
+chains, and the narrowing shifts and clips at every legal SEW and LMUL as
+pairs of micro-ops with a chain register, a quarter of them with the
+destination at the bottom of the wide source group. Every write of the multiply and divide pipes and of mask results is
 checked as it is written. Each run has five parts, each counted as one test: the chaining
 pair from reset, a phase that keeps every pipe busy (below), random traffic at
 full rate, random traffic with backpressure and squashes, and a reset in the

@@ -15,11 +15,12 @@ bits with byte write enables. Beat b of physical register p is row p/2 of bank
 2(p mod 2)+b. Reads are registered in the RAM, so data is available the cycle
 after the address.
 
-Twenty-one requesters can read in one cycle: the load-store port, the two
+Twenty-two requesters can read in one cycle: the load-store port, the two
 v0 beats of a masked micro-op, the cross-lane read, both beats of the two
 narrow sources of the spread stage, vs1, vs2 and old vd of each integer
 pipe, the multiplicands and the addend of the multiply-accumulate pipe,
-vs1, vs2 and old vd of the divide pipe, and old vd of a mask result in P1.
+vs1, vs2 and old vd of the divide pipe, and old vd of a mask or narrowing
+result in P1 of each integer pipe.
 They take bank ports in that order, the first request to a bank on port 0 and the second on port 1. The
 issue unit never schedules a third, and the lane checker asserts it. The
 requester's bank and port are registered so its data can be picked from the
@@ -28,8 +29,8 @@ through that select with no further register.
 
 Writes come from the reset zeroing, the load-store port (from the request
 register in the issue unit), the W stage of each integer pipe and of the
-multiply-accumulate pipe, the P2 stage of mask results, and the divide pipe's
-result registers. At most one
+multiply-accumulate pipe, the P2 stage of each integer pipe, and the divide
+pipe's result registers. At most one
 targets a bank in any cycle.
 
 Pipes
@@ -103,6 +104,8 @@ A compare or carry-out micro-op does not write in W. The ALU pipe registers
 its element flags for the cross-lane unit and carries the micro-op through two
 more stages: P1 reads old vd, and P2 merges the packed fragment into it and
 writes the destination through a separate write port, two cycles after W.
+A narrowing micro-op takes the same two stages in either integer pipe, with
+the packed results in place of the fragment (see Narrowing pack).
 
 Datapath
 --------
@@ -194,7 +197,9 @@ micro-op reads v0 (S+2). The next cycle the stage picks each lane's chunk,
 places its bytes in the slots at the destination SEW and registers both
 beats, one register per operand and pipe. The pipe reads neither source
 from the banks, and the lane feeds the registered beats to X (M1 in the
-multiply pipe) in place of the bank data. The accumulator of a widening
+multiply pipe) in place of the bank data. Each lane decodes the operand select itself
+from the pipe command in R and registers it, so the select does not wait for
+a valid from the spread stage, which crosses the lane array. The accumulator of a widening
 multiply-add is old vd, read in M1 as for ``vmacc``.
 
 .. list-table:: Spread timing, S the select cycle
@@ -239,21 +244,59 @@ first read (two for the early vs1 read), that the pipe reads no spread
 source from the banks, and that each operand is offered exactly while the
 micro-op is in X.
 
-Narrowing plan
+Narrowing pack
 ^^^^^^^^^^^^^^
 
-The narrowing shifts and clips are not built and still trap as illegal
-instructions. We plan to run them as follows.
+A narrowing op reads a wide vs2 group of twice the destination EMUL. Each
+lane holds its own wide elements, so the pipes compute the narrow results in
+place and the operand network moves them to their destination lanes
+afterwards. The sequencer gives each micro-op one wide vs2 register.
 
-- A narrowing micro-op reads vs2 registers 2j and 2j+1 and runs four beats
-  in its pipe, in place in every lane, because each lane holds its own wide
-  elements. The shift amounts of ``.wv`` come through the spread stage (part
-  0 for register 2j, part 1 for register 2j+1) from one read. Destination
-  lane L, beat B takes the two 32-bit results of lane 2(L mod LANES/2)+B for
-  register L/(LANES/2), which is fixed wiring. A pack register per lane
-  collects them, and the destination is merged with old vd and written
-  through the mask-result write path two cycles after the last beat. vxsat
-  is the OR of the active saturated bytes of the four beats.
+- With vs2 of two or more registers, destination register j is written by
+  micro-ops 2j and 2j+1, which read vs2 registers 2j and 2j+1 (part p = 0
+  and 1). Micro-op 2j writes a renamed chain register, and micro-op 2j+1
+  reads it as old vd and maps vd+j, like the chain of a compare. With a
+  fractional destination EMUL there is one micro-op, part 0.
+- Part p fills the lanes of destination half p (lanes p·LANES/2 to
+  (p+1)·LANES/2 − 1) and writes the other half from old vd, so every
+  micro-op writes a whole register.
+- The shift amounts of a ``.wv`` op come through the spread stage like the
+  narrow vs1 of a widening ``.wv`` op, part p of vs1 register j placed in
+  the low half of each 2*SEW slot.
+- ``elem_base``, ``sew`` and ``data_sew`` are those of the destination, and
+  ``part`` in the pipe command is the micro-op's part.
+
+The micro-op is an ordinary two-beat micro-op in its pipe (``vnsrl`` and
+``vnsra`` in the ALU pipe, ``vnclipu`` and ``vnclip`` in the fixed-point
+pipe), so an instruction runs at one micro-op per cycle across both pipes.
+Its write follows the mask-result timing instead of W:
+
+.. list-table:: Narrowing timing, R0 the first read
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - R0, R0+1
+     - wide vs2 beats 0 and 1 read
+   * - R0+2, R0+3
+     - W of beats 0 and 1, each gives 32 bits of results, and both are
+       registered in the lane's narrow result register at the end of R0+3
+   * - R0+3, R0+4
+     - old vd beats 0 and 1 read (P1)
+   * - R0+4, R0+5
+     - destination beats 0 and 1 merged and written (P2)
+
+Beat b of destination lane l takes the narrow result register of lane
+2 (l mod LANES/2) + b, the results of its beat 0 in bits 31:0 and of beat 1
+in bits 63:32. The route is fixed wiring in ``kok_xlu_spread`` and ends at the
+P2 merge, which starts from a register. The merge uses the active bytes that
+the lane computed for its own destination bytes in X, restricted to the
+half of the micro-op's part.
+
+The saturation flags of a beat belong to results that land in another lane.
+The pipe therefore forms, in X, whether the destination element of each of
+its four result bytes is active, from ``part``, the beat, ``vstart``, ``vl``
+and the micro-op's v0 bits, and reports vxsat in the usual cycle.
 
 ALU
 ~~~

@@ -48,12 +48,13 @@ on k = 0 and ``last`` on the final one.
    * - instruction class
      - micro-ops
      - registers of micro-op k
-   * - element-wise, widening, narrowing, extension
+   * - element-wise, widening, extension
      - one per destination register (EMUL of vd, one when fractional)
      - vd+k, each source at the register holding the same elements
    * - narrowing
-     - as above
-     - vs2+2k in ``src2`` and vs2+2k+1 in ``src3`` when vs2 spans two registers
+     - one per vs2 register (EMUL of vs2, one when fractional)
+     - vd+k/2, vs2+k, vs1+k/2, ``dst_chain`` on even k when vs2 spans two
+       or more registers
    * - compare, carry-out, reduction
      - one per vs2 register
      - vd in every micro-op, ``dst_chain`` on all but the last
@@ -85,6 +86,10 @@ stores it is the first segment of the range.
 A narrow source of a widening or extending micro-op k is register k/F of its
 group, with F element slots per source element, and the lanes take part
 k mod F of it, so ``index`` also selects the part.
+The two micro-ops of a narrowing destination register share its
+``elem_base``, and the lanes take ``index`` mod 2 as the half they fill (see
+Lane, Narrowing pack). The second always reads the chain register of the
+first as old vd.
 ``old_valid`` is set when the destination may keep a byte: a masked form
 other than vmerge, vadc and vsbc, a multiply-add, a mask or element-0
 destination (``vlm.v`` included), a chain, a fractional destination EMUL,
@@ -232,42 +237,6 @@ bits in ``scalar`` and the dispatched ``vstart``. Every other field is zero.
      - vadc, vsbc, vmv.v, vmv.s.x, vmv.x.s, vid, vcompress, mask logical,
        whole-register and mask accesses
 
-A legal instruction whose class is switched off in the sequencer package is
-also sent as an illegal instruction. Each class has one ``ENABLE_`` constant
-there, and ``implemented()`` maps an instruction to its class, so a class is
-switched on by one line once its execution is built. These are on today:
-
-* ``ENABLE_INT_BASIC``: vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra,
-  vminu, vmin, vmaxu, vmax, vmerge and vmv.v,
-* ``ENABLE_SCALAR_READ`` and ``ENABLE_SCALAR_WRITE``: vmv.x.s and vmv.s.x,
-* ``ENABLE_CARRY``, ``ENABLE_COMPARE``, ``ENABLE_MASK_LOGIC`` and
-  ``ENABLE_INDEX_ID``: the carry ops, compares, mask logical ops and vid,
-* ``ENABLE_FIXED_POINT``: the saturating and averaging adds and the scaling
-  shifts (the narrowing clips belong to ``ENABLE_NARROW``),
-* ``ENABLE_MULTIPLY`` and ``ENABLE_DIVIDE``: the single-width multiplies,
-  multiply-adds, vsmul, divides and remainders,
-* ``ENABLE_WIDEN`` and ``ENABLE_WIDEN_MULTIPLY``: vwaddu, vwadd, vwsubu and
-  vwsub in their .vv, .vx, .wv and .wx forms, and the widening multiplies and
-  multiply-adds,
-* ``ENABLE_UNIT_STRIDE``: unit-stride vle and vse with one field,
-* ``ENABLE_STRIDED`` and ``ENABLE_INDEXED``: strided and indexed (ordered and
-  unordered) loads and stores with one field,
-* ``ENABLE_WHOLE_MEMORY``, ``ENABLE_MASK_MEMORY`` and ``ENABLE_FAULT_FIRST``:
-  whole-register, mask and fault-only-first accesses,
-* ``ENABLE_SEGMENT``: the segment forms (two to eight fields) of the
-  unit-stride, fault-only-first, strided and indexed accesses,
-* ``ENABLE_PERMUTE``, ``ENABLE_REDUCTION``, ``ENABLE_MASK_SCALAR``,
-  ``ENABLE_MASK_PREFIX`` and ``ENABLE_WHOLE_MOVE``: vrgather, vrgatherei16,
-  the slides, vcompress, every reduction, vcpop.m, vfirst.m, vmsbf.m,
-  vmsif.m, vmsof.m, viota.m and the whole-register moves,
-* ``ENABLE_EXTEND``: vzext and vsext with every factor.
-
-The others are off: ``ENABLE_NARROW`` (vnsrl, vnsra, vnclipu, vnclip).
-
-The ``ALL_CLASSES`` parameter of ``kok_sequencer`` passes every legal
-instruction regardless of these constants. It is clear in the design and set
-only by the sequencer testbench that checks micro-op shapes through rename.
-
 Ops that can set vxsat (vsaddu, vsadd, vssubu, vssub, vsmul, vnclipu,
 vnclip) carry ``exec_commit``, because their response waits for vxsat. So do
 vmv.x.s, vcpop.m and vfirst.m, whose response carries the scalar.
@@ -299,7 +268,7 @@ at most ``STORE_QUEUE`` / 2 element parts in a segment store micro-op.
 ``make unit-seq`` builds three testbenches on the chosen build. In the first
 two the expected results come from a reference decode in the testbench, written
 from the RVV 1.0 specification as a mnemonic table with LMUL in eighths. The
-third (``tb_seq_rename``) connects the sequencer with ``ALL_CLASSES`` set to
+third (``tb_seq_rename``) connects the sequencer to
 ``kok_rename`` and ``kok_rob`` with their checkers, plays the issue side and
 the load-store unit, and checks directed instructions micro-op by micro-op
 after rename. Its expected registers come from the destinations the testbench
@@ -369,16 +338,20 @@ saw allocated to earlier instructions and from the rules above.
    * - arith_decode
      - vsmul, vsadd and vnclip carry ``exec_commit``, vsmul.vv and vmulh.vv at
        SEW 64 trap as illegal
+   * - narrow_pairs_overlap
+     - vnsrl.wv at SEW 16, LMUL 4: eight micro-ops in pairs, the registers,
+       chain flag, part and old vd of each and the map after it. vnclip.wi
+       v16, v16 at LMUL 1 and a masked vnclipu.wx v4, v4 at LMUL 1/2 are
+       legal. vd over the upper half of the wide group at LMUL 1, 2 and 4,
+       and a masked vd of v0, trap
 
-Results on seeds 1, 2 and 11 (small) and seed 1 (large): all nineteen tests
-pass. The two group tests fail when the group fields are left clear (checked
-on a copy of the decoder).
+Results on seed 1 (small): all twenty tests pass. The nineteen older tests
+also passed on seeds 2 and 11 (small) and seed 1 (large) before the
+narrowing split was added. The two group tests fail when the group fields
+are left clear (checked on a copy of the decoder).
 
 Known issues
 ------------
 
-* The random tests check only the enabled instructions micro-op by micro-op.
-  The other classes are checked for legality by random tests and for shape by
-  the directed cases of ``tb_seq_rename`` alone.
 * The path from ``uop_out.ready`` to the queue pop has no skid buffer, so
   the ready of rename reaches the decode register enables in one cycle.

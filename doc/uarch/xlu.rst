@@ -192,8 +192,8 @@ The spread stage (``kok_xlu_spread``) sits on the same network and is
 described with the lane datapath (Lane, Widening, narrowing and extension).
 It feeds the narrow sources of the extensions, the widening adds and
 subtracts and the widening multiplies to the two integer pipes and the
-multiply pipe, with one pair of operand registers per pipe. The narrowing
-pack is not built.
+multiply pipe, with one pair of operand registers per pipe. The same module
+holds the fixed route of the narrowing pack (Lane, Narrowing pack).
 
 Permutation, reduction and mask engines
 ---------------------------------------
@@ -468,8 +468,6 @@ command to result of each operation at full rate.
 Limitations
 ~~~~~~~~~~~
 
-* The narrowing pack is not built, so vnsrl, vnsra, vnclipu and vnclip
-  still trap.
 * The sequencer still traps the instructions of these engines, because
   their classes stay switched off until the cross-lane top-level programs
   have passed on both builds. Only ``vmv.x.s`` runs at the top level through

@@ -82,6 +82,7 @@ package kok_exec_pkg;
     logic              src2_valid;
     logic              old_valid;
     logic              mask_valid;
+    logic              part;       // half of the destination a narrowing micro-op writes
     logic [PREG_W-1:0] psrc1;
     logic [PREG_W-1:0] psrc2;
     logic [PREG_W-1:0] pold;
@@ -183,6 +184,16 @@ package kok_exec_pkg;
         OP_MADC, OP_MSBC};
   endfunction
 
+  // Narrowing ops pack their results across lanes and write them like a
+  // mask result, two cycles after W.
+  function automatic logic narrowing_op(op_e op);
+    return op inside {OP_NSRL, OP_NSRA, OP_NCLIPU, OP_NCLIP};
+  endfunction
+
+  function automatic logic late_write_op(op_e op);
+    return mask_result_op(op) || narrowing_op(op);
+  endfunction
+
   // SPREAD OPERANDS
   // Widening ops run the datapath at the source SEW on 2*SEW element slots.
   function automatic logic widening_op(op_e op);
@@ -196,18 +207,32 @@ package kok_exec_pkg;
       OP_ZEXT2, OP_SEXT2: return 2'd1;
       OP_ZEXT4, OP_SEXT4: return 2'd2;
       OP_ZEXT8, OP_SEXT8: return 2'd3;
-      default:            return widening_op(op) ? 2'd1 : 2'd0;
+      default:            return (widening_op(op) || narrowing_op(op)) ? 2'd1 : 2'd0;
     endcase
   endfunction
 
-  // Operand a is vs1 spread, and operand b is vs2 spread.
+  // Operand a is vs1 spread, and operand b is vs2 spread. The shift amounts
+  // of a narrowing .wv op are spread to the 2*SEW slots of its wide vs2.
+  function automatic logic spread_a_op(op_e op, logic use_scalar);
+    return (widening_op(op) || narrowing_op(op)) && !use_scalar;
+  endfunction
+
+  function automatic logic spread_b_op(op_e op);
+    return spread_log(op) != 2'd0 && !narrowing_op(op) && !(op inside {OP_WADDU_W, OP_WADD_W,
+        OP_WSUBU_W, OP_WSUB_W});
+  endfunction
+
   function automatic logic spreads_a(uop_t uop);
-    return widening_op(uop.op) && uop.src1_valid && !uop.use_scalar;
+    return spread_a_op(uop.op, uop.use_scalar) && uop.src1_valid;
   endfunction
 
   function automatic logic spreads_b(uop_t uop);
-    return spread_log(uop.op) != 2'd0 && !(uop.op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W,
-        OP_WSUB_W});
+    return spread_b_op(uop.op);
+  endfunction
+
+  // Width of the element slots that spread sources are placed in.
+  function automatic sew_e spread_sew(uop_t uop);
+    return narrowing_op(uop.op) ? uop.src_eew : uop.dst_eew;
   endfunction
 
   function automatic logic spread_uop(uop_t uop);
@@ -228,7 +253,7 @@ package kok_exec_pkg;
     bank_slots_t result = '0;
     int unsigned shift = int'(start_delay(ruop.uop));
     int unsigned late = (shift == LATE_DELAY) ? 1 : 0;
-    logic pack = mask_result_op(ruop.uop.op);
+    logic pack = late_write_op(ruop.uop.op);
     logic spread_a = spreads_a(ruop.uop);
     logic spread_b = spreads_b(ruop.uop);
     if (ruop.uop.mask_valid) begin
@@ -409,6 +434,7 @@ package kok_exec_pkg;
     cmd.src2_valid = ruop.uop.src2_valid && !spreads_b(ruop.uop);
     cmd.old_valid = ruop.uop.old_valid;
     cmd.mask_valid = ruop.uop.mask_valid;
+    cmd.part = ruop.uop.index[0];
     cmd.psrc1 = ruop.psrc1;
     cmd.psrc2 = ruop.psrc2;
     cmd.pold = ruop.pold;

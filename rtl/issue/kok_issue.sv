@@ -29,7 +29,7 @@ module kok_issue
     logic                 dst_valid;
     logic [PREG_W-1:0]    pdst;
     logic                 pipe;
-    logic                 pack;       // mask result, written two cycles later
+    logic                 pack;       // mask or narrowing result, written two cycles later
     logic                 report;     // exec_commit and not squashed
     logic [ROB_IDX_W-1:0] rob_idx;
     logic [PHYS_REGS-1:0] pregs;
@@ -604,7 +604,7 @@ module kok_issue
       spread_cmd.preg_b <= spread_preg_b;
       spread_cmd.factor_log <= spread_log(spread_uop_sel.op);
       spread_cmd.part <= 3'(spread_uop_sel.index);
-      spread_cmd.sew <= spread_uop_sel.dst_eew;
+      spread_cmd.sew <= spread_sew(spread_uop_sel);
     end
   end
 
@@ -640,7 +640,7 @@ module kok_issue
       flight[0].valid <= |pipe_start;
       flight[0].dst_valid <= start_ruop.uop.dst_valid;
       flight[0].pipe <= pipe_start[PIPE_FXP];
-      flight[0].pack <= mask_result_op(start_ruop.uop.op);
+      flight[0].pack <= late_write_op(start_ruop.uop.op);
       flight[0].pdst <= start_ruop.pdst;
       flight[0].report <= (|pipe_start) && !ctrl.squash
           && (mask_hold_valid ? mask_hold_report : start_ruop.uop.exec_commit);

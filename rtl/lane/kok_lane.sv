@@ -23,10 +23,12 @@ module kok_lane
     // spread stage
     output logic [SLICE_BITS-1:0] spread_a_slice,  // narrow vs1 read
     output logic [SLICE_BITS-1:0] spread_b_slice,  // narrow vs2 read
-    input logic [SPREAD_PIPES-1:0] spread_a_valid,  // operand a in X or M1, per pipe
-    input logic [LANE_BEAT_BITS-1:0] spread_a[SPREAD_PIPES],
-    input logic [SPREAD_PIPES-1:0] spread_b_valid,  // operand b in X or M1, per pipe
-    input logic [LANE_BEAT_BITS-1:0] spread_b[SPREAD_PIPES]
+    input logic [LANE_BEAT_BITS-1:0] spread_a[SPREAD_PIPES],  // operand a in X or M1, per pipe
+    input logic [LANE_BEAT_BITS-1:0] spread_b[SPREAD_PIPES],
+
+    // narrowing pack, per integer pipe
+    output logic [LANE_BEAT_BITS-1:0] narrow_result[INT_PIPES],
+    input  logic [LANE_BEAT_BITS-1:0] narrow_packed[INT_PIPES][BEATS]
 );
 
   // Read requesters in port order. The issue unit never lets more than two
@@ -52,7 +54,8 @@ module kok_lane
     READ_DIV_SRC1,
     READ_DIV_SRC2,
     READ_DIV_OLD,
-    READ_PACK_OLD,
+    READ_ALU_PACK_OLD,
+    READ_FXP_PACK_OLD,
     READERS
   } reader_e;
 
@@ -62,7 +65,8 @@ module kok_lane
     WRITE_FXP,
     WRITE_MAC,
     WRITE_DIV,
-    WRITE_PACK,
+    WRITE_ALU_PACK,
+    WRITE_FXP_PACK,
     WRITE_NET,
     WRITERS
   } writer_e;
@@ -108,7 +112,7 @@ module kok_lane
   logic [INT_PIPES-1:0] pack_rd_valid;
   logic [PREG_W-1:0] pack_rd_preg[INT_PIPES];
   logic [INT_PIPES-1:0] pack_rd_beat;
-  logic [LANE_BEAT_BITS-1:0] pack_old_data;
+  logic [LANE_BEAT_BITS-1:0] pack_old_data[INT_PIPES];
   logic [INT_PIPES-1:0] pack_wr_valid;
   logic [PREG_W-1:0] pack_wr_preg[INT_PIPES];
   logic [INT_PIPES-1:0] pack_wr_beat;
@@ -143,11 +147,13 @@ module kok_lane
         .pack_rd_valid (pack_rd_valid[p]),
         .pack_rd_preg  (pack_rd_preg[p]),
         .pack_rd_beat  (pack_rd_beat[p]),
-        .pack_old_data (pack_old_data),
+        .pack_old_data (pack_old_data[p]),
         .pack_wr_valid (pack_wr_valid[p]),
         .pack_wr_preg  (pack_wr_preg[p]),
         .pack_wr_beat  (pack_wr_beat[p]),
-        .pack_wr_data  (pack_wr_data[p])
+        .pack_wr_data  (pack_wr_data[p]),
+        .narrow_result (narrow_result[p]),
+        .narrow_packed (narrow_packed[p])
     );
   end
 
@@ -282,9 +288,11 @@ module kok_lane
     rd_valid[READ_DIV_OLD] = div_old_rd_valid;
     rd_preg[READ_DIV_OLD] = div_old_rd_preg;
     rd_beat[READ_DIV_OLD] = div_old_rd_beat;
-    rd_valid[READ_PACK_OLD] = pack_rd_valid[PIPE_ALU];
-    rd_preg[READ_PACK_OLD] = pack_rd_preg[PIPE_ALU];
-    rd_beat[READ_PACK_OLD] = pack_rd_beat[PIPE_ALU];
+    for (int unsigned p = 0; p < INT_PIPES; p++) begin
+      rd_valid[READ_ALU_PACK_OLD+p] = pack_rd_valid[p];
+      rd_preg[READ_ALU_PACK_OLD+p]  = pack_rd_preg[p];
+      rd_beat[READ_ALU_PACK_OLD+p]  = pack_rd_beat[p];
+    end
   end
 
   // PORT ASSIGNMENT
@@ -323,6 +331,32 @@ module kok_lane
     end
   end
 
+  // SPREAD OPERAND SELECT
+  // The select is decoded here from the pipe commands in R and registered,
+  // so the operand mux does not wait for the spread stage's valid, which
+  // crosses the lane array late in the cycle.
+  pipe_cmd_t spread_cmd_of[SPREAD_PIPES];
+  logic [SPREAD_PIPES-1:0] spread_a_valid;  // operand a in X or M1
+  logic [SPREAD_PIPES-1:0] spread_b_valid;
+
+  assign spread_cmd_of[PIPE_ALU] = cmd.pipe_cmd[PIPE_ALU];
+  assign spread_cmd_of[PIPE_FXP] = cmd.pipe_cmd[PIPE_FXP];
+  assign spread_cmd_of[PIPE_MAC] = cmd.mac_cmd;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      spread_a_valid <= '0;
+      spread_b_valid <= '0;
+    end else begin
+      for (int unsigned p = 0; p < SPREAD_PIPES; p++) begin
+        spread_a_valid[p] <= spread_cmd_of[p].valid && spread_a_op(
+            spread_cmd_of[p].op, spread_cmd_of[p].use_scalar
+        );
+        spread_b_valid[p] <= spread_cmd_of[p].valid && spread_b_op(spread_cmd_of[p].op);
+      end
+    end
+  end
+
   // READ DATA
   // A spread operand replaces vs1 or vs2, which the pipe does not read.
   always_comb begin
@@ -330,6 +364,7 @@ module kok_lane
       src_data[p][0] = spread_a_valid[p] ? spread_a[p] : rd_data[READ_ALU_SRC1+2*p];
       src_data[p][1] = spread_b_valid[p] ? spread_b[p] : rd_data[READ_ALU_SRC1+2*p+1];
       old_data[p] = rd_data[READ_ALU_OLD+p];
+      pack_old_data[p] = rd_data[READ_ALU_PACK_OLD+p];
     end
     mac_src_data[0] = spread_a_valid[PIPE_MAC] ? spread_a[PIPE_MAC] : rd_data[READ_MAC_SRC1];
     mac_src_data[1] = spread_b_valid[PIPE_MAC] ? spread_b[PIPE_MAC] : rd_data[READ_MAC_SRC2];
@@ -337,7 +372,6 @@ module kok_lane
     div_src_data[0] = rd_data[READ_DIV_SRC1];
     div_src_data[1] = rd_data[READ_DIV_SRC2];
     div_old_data = rd_data[READ_DIV_OLD];
-    pack_old_data = rd_data[READ_PACK_OLD];
   end
 
   assign mask_slice = {rd_data[READ_MASK_HIGH], rd_data[READ_MASK_LOW]};
@@ -363,26 +397,28 @@ module kok_lane
       wr_data[WRITE_ALU+p]  = pipe_wr_data[p];
       wr_strb[WRITE_ALU+p]  = '1;
     end
-    wr_valid[WRITE_MAC]  = mac_wr_valid;
-    wr_preg[WRITE_MAC]   = mac_wr_preg;
-    wr_beat[WRITE_MAC]   = mac_wr_beat;
-    wr_data[WRITE_MAC]   = mac_wr_data;
-    wr_strb[WRITE_MAC]   = '1;
-    wr_valid[WRITE_DIV]  = div_wr_valid;
-    wr_preg[WRITE_DIV]   = div_wr_preg;
-    wr_beat[WRITE_DIV]   = div_wr_beat;
-    wr_data[WRITE_DIV]   = div_wr_data;
-    wr_strb[WRITE_DIV]   = '1;
-    wr_valid[WRITE_PACK] = pack_wr_valid[PIPE_ALU];
-    wr_preg[WRITE_PACK]  = pack_wr_preg[PIPE_ALU];
-    wr_beat[WRITE_PACK]  = pack_wr_beat[PIPE_ALU];
-    wr_data[WRITE_PACK]  = pack_wr_data[PIPE_ALU];
-    wr_strb[WRITE_PACK]  = '1;
-    wr_valid[WRITE_NET]  = cmd.net_wr_valid;
-    wr_preg[WRITE_NET]   = cmd.net_wr_preg;
-    wr_beat[WRITE_NET]   = cmd.net_wr_beat;
-    wr_data[WRITE_NET]   = cmd.net_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
-    wr_strb[WRITE_NET]   = '1;
+    wr_valid[WRITE_MAC] = mac_wr_valid;
+    wr_preg[WRITE_MAC]  = mac_wr_preg;
+    wr_beat[WRITE_MAC]  = mac_wr_beat;
+    wr_data[WRITE_MAC]  = mac_wr_data;
+    wr_strb[WRITE_MAC]  = '1;
+    wr_valid[WRITE_DIV] = div_wr_valid;
+    wr_preg[WRITE_DIV]  = div_wr_preg;
+    wr_beat[WRITE_DIV]  = div_wr_beat;
+    wr_data[WRITE_DIV]  = div_wr_data;
+    wr_strb[WRITE_DIV]  = '1;
+    for (int unsigned p = 0; p < INT_PIPES; p++) begin
+      wr_valid[WRITE_ALU_PACK+p] = pack_wr_valid[p];
+      wr_preg[WRITE_ALU_PACK+p]  = pack_wr_preg[p];
+      wr_beat[WRITE_ALU_PACK+p]  = pack_wr_beat[p];
+      wr_data[WRITE_ALU_PACK+p]  = pack_wr_data[p];
+      wr_strb[WRITE_ALU_PACK+p]  = '1;
+    end
+    wr_valid[WRITE_NET] = cmd.net_wr_valid;
+    wr_preg[WRITE_NET]  = cmd.net_wr_preg;
+    wr_beat[WRITE_NET]  = cmd.net_wr_beat;
+    wr_data[WRITE_NET]  = cmd.net_wr_data[LANE*LANE_BEAT_BITS+:LANE_BEAT_BITS];
+    wr_strb[WRITE_NET]  = '1;
   end
 
   // WRITE PORTS

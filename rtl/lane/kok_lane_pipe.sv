@@ -44,7 +44,11 @@ module kok_lane_pipe
     output logic                      pack_wr_valid,   // destination write in P2
     output logic [        PREG_W-1:0] pack_wr_preg,
     output logic                      pack_wr_beat,
-    output logic [LANE_BEAT_BITS-1:0] pack_wr_data
+    output logic [LANE_BEAT_BITS-1:0] pack_wr_data,
+
+    // narrowing results, both beats of the last micro-op, and the destination beats packed from them
+    output logic [LANE_BEAT_BITS-1:0] narrow_result,
+    input  logic [LANE_BEAT_BITS-1:0] narrow_packed[BEATS]
 );
 
   localparam int unsigned FRAG_INDEX_W = $clog2(FRAG_W);
@@ -60,6 +64,8 @@ module kok_lane_pipe
 
   localparam int unsigned LANE_BIT_BASE = LANE * LANE_REG_BYTES * 8;
   localparam int unsigned FRAG_POS_W = VL_W + 2;
+  localparam int unsigned NARROW_BYTES = LANE_BYTES / 2;  // results of one beat
+  localparam logic UPPER_LANE = LANE >= LANES / 2;  // destination half written by part 1
 
   function automatic logic mask_logic_op(op_e op);
     return op inside {OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR, OP_MORN, OP_MXNOR};
@@ -100,6 +106,23 @@ module kok_lane_pipe
 
   assign r_scalar = replicate_scalar(cmd.data_sew, cmd.scalar);
 
+  // Destination byte of each narrowing result of the beat. Part 1 reads the
+  // upper wide register, whose results fill the upper half.
+  function automatic logic [VL_W-1:0] narrow_byte(logic part, logic beat, int unsigned k);
+    return (part ? VL_W'(VLENB / 2) : '0) + VL_W'(LANE * NARROW_BYTES * BEATS + k) +
+        (beat ? VL_W'(NARROW_BYTES) : '0);
+  endfunction
+
+  logic [NARROW_BYTES-1:0] r_narrow_body;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NARROW_BYTES; k++) begin
+      logic [VL_W-1:0] element;
+      element = cmd.elem_base + (narrow_byte(cmd.part, cmd.beat, k) >> cmd.sew);
+      r_narrow_body[k] = element >= cmd.vstart && element < cmd.vl;
+    end
+  end
+
   // X STAGE
   logic x_valid;
   logic x_beat;
@@ -124,6 +147,11 @@ module kok_lane_pipe
   logic [LANE_BEAT_BITS-1:0] x_active_bits;
   logic [LANE_BEAT_BITS-1:0] x_a;
   logic x_pack;
+  logic x_narrow;
+  logic x_late;
+  logic x_part;
+  logic [NARROW_BYTES-1:0] x_narrow_body;
+  logic [NARROW_BYTES-1:0] x_narrow_active;
   logic [VL_W-1:0] x_elem_base;
 
   always_ff @(posedge clk) begin
@@ -145,9 +173,13 @@ module kok_lane_pipe
     x_pold <= cmd.pold;
     x_pdst <= cmd.pdst;
     x_elem_base <= cmd.elem_base;
+    x_part <= cmd.part;
+    x_narrow_body <= r_narrow_body;
   end
 
-  assign x_pack = mask_result_op(x_op);
+  assign x_pack   = mask_result_op(x_op);
+  assign x_narrow = narrowing_op(x_op);
+  assign x_late   = x_pack || x_narrow;
 
   // The cross-lane unit presents the fragment only while the micro-op is in
   // X0, so it is kept for the second beat.
@@ -171,10 +203,20 @@ module kok_lane_pipe
 
   assign x_active_bits = mask_logic_op(x_op) ? x_bit_body : byte_bits(x_active);
 
+  // Saturation of a narrowing beat counts the elements its results land in,
+  // which sit in another lane of the destination.
+  always_comb begin
+    for (int unsigned k = 0; k < NARROW_BYTES; k++) begin
+      x_narrow_active[k] = x_narrow_body[k] &&
+          (!x_mask_valid || x_fragment[$clog2(FRAG_W)'(narrow_byte(x_part, x_beat, k)>>x_sew)]);
+    end
+  end
+
   assign x_a = x_use_scalar ? x_scalar : src_data[0];
 
-  // A mask result reads and writes its destination two cycles after W.
-  assign old_rd_valid = x_valid && x_old_valid && !x_pack;
+  // Mask and narrowing results read and write their destination two cycles
+  // after W.
+  assign old_rd_valid = x_valid && x_old_valid && !x_late;
   assign old_rd_preg = x_pold;
   assign old_rd_beat = x_beat;
 
@@ -188,6 +230,9 @@ module kok_lane_pipe
   logic [LANE_BEAT_BITS-1:0] w_result;
   logic [LANE_BYTES-1:0] w_saturated;
   logic w_pack;
+  logic w_narrow;
+  logic w_part;
+  logic [LANE_BYTES-1:0] w_saturation_active;
   logic [PREG_W-1:0] w_pold;
   logic [VL_W-1:0] w_elem_base;
 
@@ -195,6 +240,9 @@ module kok_lane_pipe
     if (rst) w_valid <= 1'b0;
     else w_valid <= x_valid;
     w_pack <= x_pack;
+    w_narrow <= x_narrow;
+    w_part <= x_part;
+    w_saturation_active <= x_narrow ? LANE_BYTES'(x_narrow_active) : x_active;
     w_pold <= x_pold;
     w_elem_base <= x_elem_base;
     w_beat <= x_beat;
@@ -264,9 +312,21 @@ module kok_lane_pipe
 
   assign wr_data  = merge_old(w_active_bits, w_result, w_old_valid, old_data);
 
-  assign wr_valid = w_valid && !w_pack;
+  assign wr_valid = w_valid && !w_pack && !w_narrow;
   assign wr_preg  = w_pdst;
   assign wr_beat  = w_beat;
+
+  // NARROWING RESULT
+  // The results of both beats are kept until beat 1 is in P2, where the
+  // lanes of the destination half take them through the operand network.
+  logic [LANE_BEAT_BITS/2-1:0] narrow_low;
+
+  always_ff @(posedge clk) begin
+    if (w_valid && w_narrow && !w_beat) narrow_low <= w_result[LANE_BEAT_BITS/2-1:0];
+    if (w_valid && w_narrow && w_beat) begin
+      narrow_result <= {w_result[LANE_BEAT_BITS/2-1:0], narrow_low};
+    end
+  end
 
   // MASK RESULT
   // The cross-lane unit packs the flags of every lane into the micro-op's
@@ -287,13 +347,21 @@ module kok_lane_pipe
   logic [FRAG_W-1:0] take_hold;
   logic [FRAG_W-1:0] p2_value;
   logic [FRAG_W-1:0] p2_take;
+  logic p1_narrow;
+  logic p1_part;
+  logic [LANE_BYTES-1:0] p1_active;
+  logic p2_narrow;
+  logic p2_part;
+  logic [LANE_BYTES-1:0] p2_active;
+  logic [LANE_BEAT_BITS-1:0] p2_narrow_data;
+  logic [LANE_BEAT_BITS-1:0] p2_fragment_data;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
     end else begin
-      p1_valid <= w_valid && w_pack;
+      p1_valid <= w_valid && (w_pack || w_narrow);
       p2_valid <= p1_valid;
     end
     p1_beat <= w_beat;
@@ -301,6 +369,12 @@ module kok_lane_pipe
     p1_pold <= w_pold;
     p1_pdst <= w_pdst;
     p1_elem_base <= w_elem_base;
+    p1_narrow <= w_narrow;
+    p1_part <= w_part;
+    p1_active <= w_active;
+    p2_narrow <= p1_narrow;
+    p2_part <= p1_part;
+    p2_active <= p1_active;
     p2_beat <= p1_beat;
     p2_old_valid <= p1_old_valid;
     p2_pdst <= p1_pdst;
@@ -326,16 +400,29 @@ module kok_lane_pipe
       if (position >= 0 && position < $signed(
               FRAG_POS_W'(FRAG_W)
           ) && p2_take[FRAG_INDEX_W'(position)]) begin
-        pack_wr_data[i] = p2_value[FRAG_INDEX_W'(position)];
+        p2_fragment_data[i] = p2_value[FRAG_INDEX_W'(position)];
       end else begin
-        pack_wr_data[i] = p2_old_valid && pack_old_data[i];
+        p2_fragment_data[i] = p2_old_valid && pack_old_data[i];
       end
     end
   end
 
+  // A narrowing micro-op writes the whole register and keeps the old bytes
+  // of the half that the other part fills.
+  assign p2_narrow_data = merge_old(
+      byte_bits(
+          p2_part == UPPER_LANE ? p2_active : '0
+      ),
+      narrow_packed[p2_beat],
+      p2_old_valid,
+      pack_old_data
+  );
+
+  assign pack_wr_data = p2_narrow ? p2_narrow_data : p2_fragment_data;
+
   assign pack_wr_valid = p2_valid;
-  assign pack_wr_preg  = p2_pdst;
-  assign pack_wr_beat  = p2_beat;
+  assign pack_wr_preg = p2_pdst;
+  assign pack_wr_beat = p2_beat;
 
   // SATURATION
   kok_lane_saturation u_saturation (
@@ -344,7 +431,7 @@ module kok_lane_pipe
       .valid    (w_valid),
       .beat     (w_beat),
       .flags    (w_saturated),
-      .active   (w_active),
+      .active   (w_saturation_active),
       .saturated(saturated)
   );
 

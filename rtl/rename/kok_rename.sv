@@ -165,6 +165,7 @@ module kok_rename
         chain_preg  <= preg_pick;
       end else if (uop.dst_valid) begin
         defer_valid[uop.index] <= 1'b1;
+        chain_valid <= 1'b0;
       end
     end
   end

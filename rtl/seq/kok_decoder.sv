@@ -2,9 +2,7 @@
 module kok_decoder
   import kok_pkg::*;
   import kok_seq_pkg::*;
-#(
-    parameter bit ALL_CLASSES = 1'b0  // pass every legal instruction, enabled or not
-) (
+(
     input  logic   [    31:0] insn,
     input  logic   [XLEN-1:0] rs1,
     input  logic   [XLEN-1:0] rs2,
@@ -245,8 +243,6 @@ module kok_decoder
       dec.tmpl.src1 = dec.tmpl.src1_valid ? vs1 : 5'd0;
       dec.tmpl.src2_valid = cls.vs2_kind != OPD_NONE;
       dec.tmpl.src2 = dec.tmpl.src2_valid ? vs2 : 5'd0;
-      dec.tmpl.src3_valid = cls.narrow && vs2_emul > 0;
-      dec.tmpl.src3 = dec.tmpl.src3_valid ? vs2 + 5'd1 : 5'd0;
     end
     dec.tmpl.mask_valid = !vm;
 
@@ -340,6 +336,15 @@ module kok_decoder
     dec.last_index = (cls.shape == SHAPE_MEM) ? UOP_IDX_W'(data_count - 7'd1)
                    : (cls.shape == SHAPE_SINGLE) ? '0 : UOP_IDX_W'((4'd1 << dec.regs_log) - 4'd1);
 
+    // A narrowing op with two vs2 registers per destination register reads
+    // one of them per micro-op. The first of each pair writes a renamed chain
+    // register, and the second merges its half into it and maps vd.
+    if (cls.narrow && vs2_emul > 0) begin
+      dec.pairs = 1'b1;
+      dec.range_last = UOP_IDX_W'(1);
+      dec.last_index = UOP_IDX_W'((5'd2 << dst_regs_log) - 5'd1);
+    end
+
     // Segment stores read every field in one micro-op per element range.
     if (seg_store) begin
       dec.tmpl.src3_valid = 1'b0;
@@ -361,7 +366,7 @@ module kok_decoder
                  || cls.shape == SHAPE_CHAIN;
 
     // ILLEGAL-INSTRUCTION TRAP
-    if (!legal || !(ALL_CLASSES || implemented(cls.op, cls.mop, cls.umop, dec.tmpl.fields))) begin
+    if (!legal) begin
       dec = '0;
       dec.tmpl.op = OP_ILLEGAL;
       dec.tmpl.unit = UNIT_NONE;

@@ -2,9 +2,7 @@
 module kok_sequencer
   import kok_pkg::*;
   import kok_seq_pkg::*;
-#(
-    parameter bit ALL_CLASSES = 1'b0  // pass every legal instruction, enabled or not
-) (
+(
     input logic clk,
     input logic rst,
 
@@ -106,9 +104,7 @@ module kok_sequencer
   logic split_ready;
   logic split_busy;
 
-  kok_decoder #(
-      .ALL_CLASSES(ALL_CLASSES)
-  ) u_decoder (
+  kok_decoder u_decoder (
       .insn  (dispatch_head.insn),
       .rs1   (dispatch_head.rs1),
       .rs2   (dispatch_head.rs2),

@@ -94,7 +94,7 @@ module kok_splitter
     uop.last = last;
     uop.index = count;
     uop.field = field;
-    uop.dst_chain = hold.chain && !last;
+    uop.dst_chain = (hold.chain && !last) || (hold.pairs && range == '0);
     uop.elem_base = hold.ranges ? range_base : elem_base;
 
     if (hold.tmpl.dst_valid) begin
@@ -105,7 +105,10 @@ module kok_splitter
       uop.src1 = hold.tmpl.src1 + (hold.src1_by_elem ? AREG_W'(range_base >> hold.index_shift)
                                                      : offset(hold.src1_step, position));
     end
-    if (hold.tmpl.src2_valid) uop.src2 = hold.tmpl.src2 + offset(hold.src2_step, position);
+    if (hold.tmpl.src2_valid) begin
+      uop.src2 = hold.tmpl.src2 + offset(hold.src2_step, position) +
+          (hold.pairs ? AREG_W'(range) : '0);
+    end
     if (hold.tmpl.src3_valid) begin
       uop.src3 = hold.tmpl.src3 + offset(hold.src3_step, position) +
           (hold.src3_by_field ? field_base : '0);
@@ -117,8 +120,8 @@ module kok_splitter
     // A segment store micro-op covers the segments from elem_base up to its own vl.
     if (hold.ranges && range_stop < hold.tmpl.vl) uop.vl = range_stop;
 
-    uop.old_valid = hold.tmpl.dst_valid
-                 && (hold.force_old || hold.tmpl.vstart > elem_base || hold.tmpl.vl < elem_end);
+    uop.old_valid = hold.tmpl.dst_valid && (hold.force_old || (hold.pairs && range != '0)
+                 || hold.tmpl.vstart > elem_base || hold.tmpl.vl < elem_end);
   end
 
   // OUTPUT REGISTER

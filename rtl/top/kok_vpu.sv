@@ -192,10 +192,10 @@ module kok_vpu
   logic [kok_exec_pkg::FRAG_W-1:0] fragment_take;
   logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] spread_a_slices;
   logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] spread_b_slices;
-  logic [kok_exec_pkg::SPREAD_PIPES-1:0] spread_a_valid;
-  logic [kok_exec_pkg::SPREAD_PIPES-1:0] spread_b_valid;
   logic [kok_exec_pkg::SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_a;
   logic [kok_exec_pkg::SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
+  logic [kok_exec_pkg::INT_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] narrow_results;
+  logic [kok_exec_pkg::INT_PIPES-1:0][LANES-1:0][BEATS-1:0][LANE_BEAT_BITS-1:0] narrow_packed;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -214,6 +214,15 @@ module kok_vpu
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     logic [LANE_BEAT_BITS-1:0] lane_spread_a[kok_exec_pkg::SPREAD_PIPES];
     logic [LANE_BEAT_BITS-1:0] lane_spread_b[kok_exec_pkg::SPREAD_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_narrow_result[kok_exec_pkg::INT_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_narrow_packed[kok_exec_pkg::INT_PIPES][BEATS];
+
+    for (genvar p = 0; p < kok_exec_pkg::INT_PIPES; p++) begin : g_int_pipe
+      assign narrow_results[p][l] = lane_narrow_result[p];
+      for (genvar b = 0; b < BEATS; b++) begin : g_beat
+        assign lane_narrow_packed[p][b] = narrow_packed[p][l][b];
+      end
+    end
 
     for (genvar p = 0; p < kok_exec_pkg::SPREAD_PIPES; p++) begin : g_pipe
       assign lane_spread_a[p] = spread_a[p][l];
@@ -236,10 +245,10 @@ module kok_vpu
         .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .spread_a_slice(spread_a_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
         .spread_b_slice(spread_b_slices[l*kok_exec_pkg::SLICE_BITS+:kok_exec_pkg::SLICE_BITS]),
-        .spread_a_valid(spread_a_valid),
         .spread_a      (lane_spread_a),
-        .spread_b_valid(spread_b_valid),
         .spread_b      (lane_spread_b),
+        .narrow_result (lane_narrow_result),
+        .narrow_packed (lane_narrow_packed),
         .saturated     (lane_saturated[l*kok_exec_pkg::SAT_PIPES+:kok_exec_pkg::SAT_PIPES])
     );
   end
@@ -265,10 +274,10 @@ module kok_vpu
       .lanes        (lane_cmd),
       .slices_a       (spread_a_slices),
       .slices_b       (spread_b_slices),
-      .operand_a_valid(spread_a_valid),
       .operand_a      (spread_a),
-      .operand_b_valid(spread_b_valid),
-      .operand_b      (spread_b)
+      .operand_b      (spread_b),
+      .narrow_results (narrow_results),
+      .narrow_packed  (narrow_packed)
   );
   // END EXECUTION CLUSTER
 

@@ -10,10 +10,12 @@ module kok_xlu_spread
 
     input logic [LANES*SLICE_BITS-1:0] slices_a,  // narrow vs1, every lane
     input logic [LANES*SLICE_BITS-1:0] slices_b,  // narrow vs2, every lane
-    output logic [SPREAD_PIPES-1:0] operand_a_valid,  // per pipe, beat in X or M1
-    output logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] operand_a,
-    output logic [SPREAD_PIPES-1:0] operand_b_valid,
-    output logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] operand_b
+    output logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] operand_a,  // beat in X or M1
+    output logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] operand_b,
+
+    // narrowing pack, per integer pipe
+    input logic [INT_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] narrow_results,
+    output logic [INT_PIPES-1:0][LANES-1:0][BEATS-1:0][LANE_BEAT_BITS-1:0] narrow_packed
 );
 
   localparam int unsigned OPERANDS = 2;
@@ -183,7 +185,16 @@ module kok_xlu_spread
     end
   end
 
-  assign operand_a_valid = hold_valid & hold_has_a;
-  assign operand_b_valid = hold_valid & hold_has_b;
+  // PACK
+  // Each lane holds the results of its own wide elements, half the bytes of
+  // its beats. Beat b of destination lane l takes both beats of lane
+  // 2 (l mod LANES/2) + b, which is part l / (LANES/2) of the destination.
+  for (genvar p = 0; p < INT_PIPES; p++) begin : g_pack_pipe
+    for (genvar l = 0; l < LANES; l++) begin : g_pack_lane
+      for (genvar b = 0; b < BEATS; b++) begin : g_pack_beat
+        assign narrow_packed[p][l][b] = narrow_results[p][2*(l%(LANES/2))+b];
+      end
+    end
+  end
 
 endmodule

@@ -29,9 +29,8 @@ module kok_xlu_spread_check
     for (int unsigned p = 0; p < SPREAD_PIPES; p++) begin
       read_for[p] = spread_cmd.valid && spread_cmd.pipe == 2'(p) && !spread_cmd.a_early;
       early_for[p] = spread_cmd.valid && spread_cmd.pipe == 2'(p) && spread_cmd.a_early;
-      a_in_r[p] = cmds[p].valid && widening_op(cmds[p].op) && !cmds[p].use_scalar;
-      b_in_r[p] = cmds[p].valid && spread_log(cmds[p].op) != 2'd0
-          && !(cmds[p].op inside {OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W});
+      a_in_r[p] = cmds[p].valid && spread_a_op(cmds[p].op, cmds[p].use_scalar);
+      b_in_r[p] = cmds[p].valid && spread_b_op(cmds[p].op);
       spread_start[p] = (a_in_r[p] || b_in_r[p]) && !cmds[p].beat;
     end
   end
@@ -57,7 +56,7 @@ module kok_xlu_spread_check
     assert property (@(posedge clk) disable iff (rst) b_in_r[p] |-> !cmds[p].src2_valid);
 
     // Each operand is offered exactly while the micro-op's beats are in X
-    // or M1.
+    // or M1, which is when the lanes select it.
     a_operand_a_in_x :
     assert property (@(posedge clk) disable iff (rst) operand_a_valid[p] == $past(a_in_r[p]));
 
@@ -82,6 +81,6 @@ bind kok_xlu_spread kok_xlu_spread_check u_spread_check (
     .spread_cmd     (lanes.spread_cmd),
     .pipe_cmd       (lanes.pipe_cmd),
     .mac_cmd        (lanes.mac_cmd),
-    .operand_a_valid(operand_a_valid),
-    .operand_b_valid(operand_b_valid)
+    .operand_a_valid(hold_valid & hold_has_a),
+    .operand_b_valid(hold_valid & hold_has_b)
 );

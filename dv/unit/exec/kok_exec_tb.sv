@@ -64,10 +64,10 @@ module kok_exec_tb;
   logic [FRAG_W-1:0] fragment_take;
   logic [LANES*SLICE-1:0] spread_a_slices;
   logic [LANES*SLICE-1:0] spread_b_slices;
-  logic [SPREAD_PIPES-1:0] spread_a_valid;
-  logic [SPREAD_PIPES-1:0] spread_b_valid;
   logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_a;
   logic [SPREAD_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] spread_b;
+  logic [INT_PIPES-1:0][LANES-1:0][LANE_BEAT_BITS-1:0] narrow_results;
+  logic [INT_PIPES-1:0][LANES-1:0][BEATS-1:0][LANE_BEAT_BITS-1:0] narrow_packed;
 
   kok_issue u_issue (
       .clk           (clk),
@@ -86,6 +86,15 @@ module kok_exec_tb;
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     logic [LANE_BEAT_BITS-1:0] lane_spread_a[SPREAD_PIPES];
     logic [LANE_BEAT_BITS-1:0] lane_spread_b[SPREAD_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_narrow_result[INT_PIPES];
+    logic [LANE_BEAT_BITS-1:0] lane_narrow_packed[INT_PIPES][BEATS];
+
+    for (genvar p = 0; p < INT_PIPES; p++) begin : g_int_pipe
+      assign narrow_results[p][l] = lane_narrow_result[p];
+      for (genvar b = 0; b < BEATS; b++) begin : g_beat
+        assign lane_narrow_packed[p][b] = narrow_packed[p][l][b];
+      end
+    end
 
     for (genvar p = 0; p < SPREAD_PIPES; p++) begin : g_pipe
       assign lane_spread_a[p] = spread_a[p][l];
@@ -108,10 +117,10 @@ module kok_exec_tb;
         .net_slice     (net_slices[l*LANE_BEAT_BITS+:LANE_BEAT_BITS]),
         .spread_a_slice(spread_a_slices[l*SLICE+:SLICE]),
         .spread_b_slice(spread_b_slices[l*SLICE+:SLICE]),
-        .spread_a_valid(spread_a_valid),
         .spread_a      (lane_spread_a),
-        .spread_b_valid(spread_b_valid),
         .spread_b      (lane_spread_b),
+        .narrow_result (lane_narrow_result),
+        .narrow_packed (lane_narrow_packed),
         .saturated     (lane_saturated[l*SAT_PIPES+:SAT_PIPES])
     );
   end
@@ -137,10 +146,10 @@ module kok_exec_tb;
       .lanes        (lane_cmd),
       .slices_a       (spread_a_slices),
       .slices_b       (spread_b_slices),
-      .operand_a_valid(spread_a_valid),
       .operand_a      (spread_a),
-      .operand_b_valid(spread_b_valid),
-      .operand_b      (spread_b)
+      .operand_b      (spread_b),
+      .narrow_results (narrow_results),
+      .narrow_packed  (narrow_packed)
   );
 
   // MODEL STATE
@@ -162,6 +171,7 @@ module kok_exec_tb;
   int unsigned errors;
   int unsigned checks;
   int unsigned squashes;
+  int unsigned narrow_instructions;  // narrowing shifts and clips generated
 
   // load-store side
   tb_uop_t mem_q[$];  // accepted by the issue unit, not yet by the load-store side
@@ -575,6 +585,59 @@ module kok_exec_tb;
     return result;
   endfunction
 
+  // Narrowing shift or clip of one wide element, written from RVV 1.0.
+  function automatic logic [63:0] narrow_op(op_e op, int unsigned bits, vxrm_e vxrm,
+                                            logic [63:0] wide, logic [63:0] amount,
+                                            output logic saturated);
+    int unsigned shift = int'(amount & 64'(2 * bits - 1));
+    logic sign = op inside {OP_NSRA, OP_NCLIP};
+    logic signed [65:0] value = sign ? $signed(66'(signed'(wide))) : $signed({2'b00, wide});
+    logic signed [65:0] shifted = value >>> shift;
+    logic signed [65:0] top = sign ? (66'sd1 <<< (bits - 1)) - 1 : (66'sd1 <<< bits) - 1;
+    logic signed [65:0] bottom = sign ? -(66'sd1 <<< (bits - 1)) : 66'sd0;
+    saturated = 1'b0;
+    if (op inside {OP_NCLIPU, OP_NCLIP}) begin
+      shifted += $signed({65'd0, round_bit(vxrm, value, shift)});
+      if (shifted > top) begin
+        shifted   = top;
+        saturated = 1'b1;
+      end else if (shifted < bottom) begin
+        shifted   = bottom;
+        saturated = 1'b1;
+      end
+    end
+    return 64'(shifted);
+  endfunction
+
+  // Micro-op part p of a narrowing destination register fills its half p
+  // from the one wide vs2 register it reads, and keeps the other half of old
+  // vd, the chain register for part 1.
+  function automatic logic [VLEN-1:0] model_narrow(ruop_t r, output logic vxsat);
+    int unsigned bits = 8 * sew_bytes(r.uop.sew);
+    int unsigned per_reg = VLENB / sew_bytes(r.uop.sew);
+    int unsigned part = r.uop.index % 2;
+    logic [VLEN-1:0] old = r.uop.old_valid ? model_reg[r.pold] : '0;
+    logic [VLEN-1:0] v0 = model_reg[r.pmask];
+    logic [VLEN-1:0] result = old;
+    logic sign = r.uop.op inside {OP_NSRA, OP_NCLIP};
+    vxsat = 1'b0;
+    for (int unsigned j = part * per_reg / 2; j < (part + 1) * per_reg / 2; j++) begin
+      int unsigned e = r.uop.elem_base + j;
+      logic active = e >= r.uop.vstart && e < r.uop.vl && (!r.uop.mask_valid || v0[e]);
+      logic [63:0] wide;
+      logic [63:0] amount;
+      logic [63:0] value;
+      logic saturated;
+      if (!active) continue;
+      wide = narrow_element(model_reg[r.psrc2], j - part * per_reg / 2, 2 * bits, sign);
+      amount = r.uop.use_scalar ? r.uop.scalar : narrow_element(model_reg[r.psrc1], j, bits, 1'b0);
+      value = narrow_op(r.uop.op, bits, r.uop.vxrm, wide, amount, saturated);
+      if (saturated) vxsat = 1'b1;
+      for (int unsigned i = 0; i < bits / 8; i++) result[8*(bits/8*j+i)+:8] = value[8*i+:8];
+    end
+    return result;
+  endfunction
+
   function automatic logic [XLEN-1:0] model_scalar(ruop_t r);
     logic [63:0] low = model_reg[r.psrc2][63:0];
     unique case (r.uop.sew)
@@ -736,6 +799,70 @@ module kok_exec_tb;
       u.prev_map = arch_map[vd+k];
       arch_map[vd+k] = u.ruop.pdst;
       model_reg[u.ruop.pdst] = model_spread(u.ruop);
+      push_uop(u);
+    end
+    instr_count++;
+  endfunction
+
+  // A narrowing instruction split like the sequencer does: with a wide vs2
+  // of two or more registers, destination register j is written by micro-op
+  // 2j, a chain register, and micro-op 2j+1, which merges into it and maps.
+  function automatic void gen_narrow(op_e op, sew_e sew, int lmul_log, int vl, int vstart,
+                                     logic vm, logic use_scalar, logic [XLEN-1:0] scalar, int vd,
+                                     int vs1, int vs2);
+    int unsigned count = (lmul_log >= 0) ? (2 << lmul_log) : 1;
+    int unsigned per_reg = VLENB / sew_bytes(sew);
+    logic pairs = count > 1;
+    logic [PREG_W-1:0] map_before[ARCH_REGS] = arch_map;
+    logic [PREG_W-1:0] link = '0;
+    for (int unsigned k = 0; k < count; k++) begin
+      tb_uop_t u = new_uop(op, op inside {OP_NCLIPU, OP_NCLIP} ? UNIT_FXP : UNIT_ALU, KIND_ARITH);
+      int unsigned j = pairs ? k / 2 : 0;
+      int unsigned base = j * per_reg;
+      logic second = pairs && k % 2 == 1;
+      u.ruop.uop.first = (k == 0);
+      u.ruop.uop.last = (k == count - 1);
+      u.ruop.uop.index = UOP_IDX_W'(k);
+      u.ruop.uop.dst_valid = 1'b1;
+      u.ruop.uop.dst_chain = pairs && !second;
+      u.ruop.uop.dst = AREG_W'(vd + j);
+      u.ruop.uop.src1_valid = !use_scalar;
+      u.ruop.uop.src1 = AREG_W'(vs1 + j);
+      u.ruop.uop.src2_valid = 1'b1;
+      u.ruop.uop.src2 = AREG_W'(vs2 + k);
+      u.ruop.uop.mask_valid = !vm;
+      u.ruop.uop.sew = sew;
+      u.ruop.uop.dst_eew = sew;
+      u.ruop.uop.src_eew = sew_e'(sew + 1);
+      u.ruop.uop.vl = VL_W'(vl);
+      u.ruop.uop.vstart = VL_W'(vstart);
+      u.ruop.uop.elem_base = VL_W'(base);
+      u.ruop.uop.use_scalar = use_scalar;
+      u.ruop.uop.scalar = scalar;
+      u.ruop.uop.vxrm = vxrm_e'($urandom % 4);
+      u.ruop.uop.exec_commit = op inside {OP_NCLIPU, OP_NCLIP};
+      u.ruop.uop.old_valid = !vm || vstart > int'(base) || vl < int'(base + per_reg)
+          || lmul_log < 0 || second;
+      u.ruop.psrc1 = map_before[vs1+j];
+      u.ruop.psrc2 = map_before[vs2+k];
+      u.ruop.pold = second ? link : map_before[vd+j];
+      u.ruop.pmask = map_before[0];
+      u.ruop.pdst = allocate();
+      // The second of a pair frees the old vd and, through link_release, the
+      // chain register.
+      u.ruop.prelease = arch_map[vd+j];
+      u.ruop.release_valid = !pairs || second;
+      if (pairs && !second) begin
+        u.chain = 1'b1;
+        link = u.ruop.pdst;
+      end else begin
+        u.maps = 1'b1;
+        u.arch_dst = vd + j;
+        u.prev_map = arch_map[vd+j];
+        u.link_release = second;
+        arch_map[vd+j] = u.ruop.pdst;
+      end
+      model_reg[u.ruop.pdst] = model_narrow(u.ruop, u.vxsat);
       push_uop(u);
     end
     instr_count++;
@@ -979,6 +1106,49 @@ module kok_exec_tb;
     last_vd = vd;
   endfunction
 
+  localparam op_e NARROW_OPS[4] = '{OP_NSRL, OP_NSRA, OP_NCLIPU, OP_NCLIP};
+
+  // A narrowing instruction at a legal SEW and LMUL, masked or not, with a
+  // destination at the bottom of the wide source group one time in four.
+  function automatic void gen_random_narrow();
+    op_e op = NARROW_OPS[$urandom%4];
+    sew_e sew = sew_e'($urandom % 3);
+    int lmul_log = int'($urandom % 6) - 3;  // 1/8 to 4
+    int unsigned dst_regs;
+    int unsigned src_regs;
+    int unsigned vlmax;
+    int unsigned vl_pick = $urandom % 4;
+    int vl;
+    int vstart = 0;
+    logic vm = $urandom % 2 == 0;
+    logic use_scalar = $urandom % 2 == 0;
+    logic [XLEN-1:0] scalar = {$urandom, $urandom};
+    int vd;
+    int vs1;
+    int vs2;
+    // Zve64x: the wide source needs 2*SEW / LMUL <= 64.
+    while (int'(sew) + 4 - lmul_log > 6) lmul_log++;
+    dst_regs = (lmul_log > 0) ? (1 << lmul_log) : 1;
+    src_regs = (lmul_log >= 0) ? (2 << lmul_log) : 1;
+    vlmax = (lmul_log >= 0) ? ((VLENB << lmul_log) >> sew) : ((VLENB >> -lmul_log) >> sew);
+    unique case (vl_pick)
+      0: vl = int'(vlmax);
+      1: vl = int'($urandom % (vlmax + 1));
+      2: vl = int'(vlmax) - int'($urandom % 3);
+      default: vl = int'($urandom % 9);
+    endcase
+    if (vl < 0) vl = 0;
+    if ($urandom % 8 == 0) vstart = int'($urandom % (vlmax + 1));
+    do vs2 = int'(rand_range(0, 31 / src_regs)) * src_regs; while (!vm && vs2 == 0);
+    if ($urandom % 4 == 0) vd = vs2;
+    else do vd = int'(rand_range(0, 31 / dst_regs)) * dst_regs;
+      while ((!vm && vd == 0) || (vd + int'(dst_regs) > vs2 && vd < vs2 + int'(src_regs)));
+    vs1 = int'(rand_range(0, 31 / dst_regs)) * dst_regs;
+    gen_narrow(op, sew, lmul_log, vl, vstart, vm, use_scalar, scalar, vd, vs1, vs2);
+    narrow_instructions++;
+    last_vd = vd;
+  endfunction
+
   localparam op_e COMPARE_OPS[10] = '{
       OP_MSEQ,
       OP_MSNE,
@@ -1030,6 +1200,11 @@ module kok_exec_tb;
 
     if (spreads && $urandom % 100 < 10) begin
       gen_random_spread();
+      return 1'b1;
+    end
+
+    if (spreads && $urandom % 100 < 8) begin
+      gen_random_narrow();
       return 1'b1;
     end
 
@@ -1802,6 +1977,7 @@ module kok_exec_tb;
     errors = 0;
     checks = 0;
     squashes = 0;
+    narrow_instructions = 0;
     instr_count = 0;
     uop_seq = 0;
     last_vd = 0;
@@ -1848,8 +2024,12 @@ module kok_exec_tb;
     run_random("after mid-traffic reset", instructions / 3, 1'b0);
     close_test("mid-traffic reset");
 
-    $display("unit-exec: %0d data checks, %0d squashes, %0d instructions", checks, squashes,
-             instr_count);
+    $display("unit-exec: %0d data checks, %0d squashes, %0d instructions, %0d narrowing", checks,
+             squashes, instr_count, narrow_instructions);
+    if (narrow_instructions == 0) begin
+      $display("FAIL no narrowing instruction was generated");
+      tests_failed++;
+    end
     $display("unit-exec: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "unit-exec failed");
     $finish;
@@ -1890,10 +2070,11 @@ module kok_exec_tb;
           check_write(l, "multiply", g_lane[l].u_lane.mac_wr_preg, g_lane[l].u_lane.mac_wr_beat,
                       g_lane[l].u_lane.mac_wr_data);
         end
-        if (g_lane[l].u_lane.pack_wr_valid[PIPE_ALU]) begin
-          check_write(l, "mask result", g_lane[l].u_lane.pack_wr_preg[PIPE_ALU],
-                      g_lane[l].u_lane.pack_wr_beat[PIPE_ALU],
-                      g_lane[l].u_lane.pack_wr_data[PIPE_ALU]);
+        for (int unsigned p = 0; p < INT_PIPES; p++) begin
+          if (g_lane[l].u_lane.pack_wr_valid[p]) begin
+            check_write(l, "mask or narrowing result", g_lane[l].u_lane.pack_wr_preg[p],
+                        g_lane[l].u_lane.pack_wr_beat[p], g_lane[l].u_lane.pack_wr_data[p]);
+          end
         end
         if (g_lane[l].u_lane.div_wr_valid) begin
           check_write(l, "divide", g_lane[l].u_lane.div_wr_preg, g_lane[l].u_lane.div_wr_beat,

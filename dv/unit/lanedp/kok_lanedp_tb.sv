@@ -523,6 +523,72 @@ module kok_lanedp_tb;
   endtask
 
 
+  // NARROWING PACK
+  // The route of the operand network from each lane's narrowing results to
+  // the destination beats, checked against the destination byte of every
+  // result byte. Part p of a destination register comes from wide vs2
+  // register p, whose element e gives narrow element e of half p.
+  localparam int unsigned PACK_VECTORS = 64;
+  localparam int unsigned PIPES = kok_exec_pkg::INT_PIPES;
+
+  kok_lane_if pack_lanes ();
+  logic [PIPES-1:0][LANES-1:0][63:0] narrow_results;
+  logic [PIPES-1:0][LANES-1:0][BEATS-1:0][63:0] narrow_packed;
+  logic [LANES*kok_exec_pkg::SLICE_BITS-1:0] unused_slices = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [kok_exec_pkg::SPREAD_PIPES-1:0][LANES-1:0][63:0] unused_a;
+  logic [kok_exec_pkg::SPREAD_PIPES-1:0][LANES-1:0][63:0] unused_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pack_lanes.spread_cmd = '0;
+
+  kok_xlu_spread u_spread (
+      .clk            (clk),
+      .rst            (rst),
+      .lanes          (pack_lanes),
+      .slices_a       (unused_slices),
+      .slices_b       (unused_slices),
+      .operand_a      (unused_a),
+      .operand_b      (unused_b),
+      .narrow_results (narrow_results),
+      .narrow_packed  (narrow_packed)
+  );
+
+  task automatic run_pack();
+    for (int unsigned v = 0; v < PACK_VECTORS; v++) begin
+      for (int unsigned p = 0; p < PIPES; p++) begin
+        for (int unsigned l = 0; l < LANES; l++) narrow_results[p][l] = {$urandom, $urandom};
+      end
+      #1;
+      for (int unsigned p = 0; p < PIPES; p++) begin
+        for (int unsigned l = 0; l < LANES; l++) begin
+          for (int unsigned b = 0; b < BEATS; b++) begin
+            logic [63:0] expected;
+            for (int unsigned i = 0; i < 8; i++) begin
+              int unsigned dst_byte = 16 * l + 8 * b + i;
+              int unsigned half = dst_byte / (VLENB / 2);
+              int unsigned offset = dst_byte - half * VLENB / 2;
+              int unsigned wide_byte = 2 * offset;  // byte of the wide element in register half
+              int unsigned source_lane = wide_byte / 16;
+              int unsigned source_beat = (wide_byte % 16) / 8;
+              int unsigned result_byte = 4 * source_beat + offset % 4;
+              expected[8*i+:8] = narrow_results[p][source_lane][8*result_byte+:8];
+            end
+            if (narrow_packed[p][l][b] === expected) begin
+              passed++;
+            end else begin
+              failed++;
+              if (failed <= REPORT_LIMIT) begin
+                $display("FAIL pack pipe %0d lane %0d beat %0d got %h expected %h", p, l, b,
+                         narrow_packed[p][l][b], expected);
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int unsigned seed;
@@ -552,6 +618,7 @@ module kok_lanedp_tb;
     run_fxp(fxp_jobs);
     run_mac(mac_jobs);
     run_div(div_jobs);
+    run_pack();
 
     $display("unit-lanedp: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit-lanedp failed");

@@ -3,9 +3,10 @@ LANEDP_TB_SOURCES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
   rtl/lane/kok_lane_adder.sv rtl/lane/kok_lane_shifter.sv rtl/lane/kok_lane_alu.sv \
   rtl/lane/kok_lane_fxp.sv rtl/lane/kok_lane_mac.sv rtl/lane/kok_lane_div.sv \
   rtl/lane/kok_lane_div_check.sv rtl/lane/kok_lane_mac_check.sv \
+  rtl/if/kok_exec_pkg.sv rtl/if/kok_lane_if.sv rtl/xlu/kok_xlu_spread.sv \
   dv/unit/lanedp/lane_ref_pkg.sv dv/unit/lanedp/kok_lanedp_tb.sv
 LANEDP_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/lane/kok_lane_*.sv \
-  dv/unit/lanedp/*.sv)
+  rtl/if/kok_exec_pkg.sv rtl/if/kok_lane_if.sv rtl/xlu/kok_xlu_spread.sv dv/unit/lanedp/*.sv)
 
 .PHONY: unit-lanedp unit-lanedp-build
 

@@ -532,6 +532,10 @@ package seq_ref_pkg;
       "vwmacc": return OP_WMACC;
       "vwmaccsu": return OP_WMACCSU;
       "vwmaccus": return OP_WMACCUS;
+      "vnsrl": return OP_NSRL;
+      "vnsra": return OP_NSRA;
+      "vnclipu": return OP_NCLIPU;
+      "vnclip": return OP_NCLIP;
       default: return OP_ILLEGAL;
     endcase
   endfunction
@@ -557,7 +561,8 @@ package seq_ref_pkg;
       OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
       OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV:
       return UNIT_INT;
-      OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL, OP_SSRA:
+      OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL, OP_SSRA,
+      OP_NCLIPU, OP_NCLIP:
       return UNIT_FXP;
       OP_MUL, OP_MULH, OP_MULHU, OP_MULHSU, OP_MACC, OP_NMSAC, OP_MADD, OP_NMSUB, OP_SMUL,
       OP_WMULU, OP_WMULSU, OP_WMUL, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS:
@@ -584,7 +589,7 @@ package seq_ref_pkg;
   endfunction
 
   function automatic bit sets_vxsat(op_e op);
-    return op inside {OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_SMUL};
+    return op inside {OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_SMUL, OP_NCLIPU, OP_NCLIP};
   endfunction
 
   // element slots per source element of an extension, log2
@@ -603,13 +608,18 @@ package seq_ref_pkg;
   endfunction
 
   function automatic bit unsigned_immediate(op_e op);
-    return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA, OP_RGATHER, OP_SLIDEUP, OP_SLIDEDOWN};
+    return op inside {OP_SLL, OP_SRL, OP_SRA, OP_SSRL, OP_SSRA, OP_NSRL, OP_NSRA, OP_NCLIPU,
+        OP_NCLIP, OP_RGATHER, OP_SLIDEUP, OP_SLIDEDOWN};
+  endfunction
+
+  function automatic bit narrowing(op_e op);
+    return op inside {OP_NSRL, OP_NSRA, OP_NCLIPU, OP_NCLIP};
   endfunction
 
   function automatic int arith_uop_count(op_e op, logic [7:0] vtype);
     if (op inside {OP_MV_X_S, OP_MV_S_X} || mask_logic(op)) return 1;
     if (mask_unit(op) && op != OP_IOTA) return 1;
-    if (widening(op)) return regs_of(2 * lmul8_of(vtype));
+    if (widening(op) || narrowing(op)) return regs_of(2 * lmul8_of(vtype));
     return regs_of(lmul8_of(vtype));
   endfunction
 
@@ -736,6 +746,19 @@ package seq_ref_pkg;
       u.src2 = AREG_W'(wide_vs2 ? s2 + k : s2 + (k >> 1));
     end
 
+    // Narrowing reads one wide vs2 register per micro-op, two per destination
+    // register when vs2 spans more than one. The first of a pair is a chain
+    // that the second merges into and maps.
+    if (narrowing(op)) begin
+      int j = (count > 1) ? k / 2 : 0;
+      u.src_eew = sew_e'(in.vtype[4:3] + 1);
+      u.elem_base = VL_W'(j * per_reg);
+      u.dst = AREG_W'(d + j);
+      u.dst_chain = count > 1 && k % 2 == 0;
+      if (u.src1_valid) u.src1 = AREG_W'(s1 + j);
+      u.src2 = AREG_W'(s2 + k);
+    end
+
     // scalar operand
     if (funct3 inside {4, 6}) begin
       u.use_scalar = 1;
@@ -750,6 +773,11 @@ package seq_ref_pkg;
     u.old_valid = (!vm && !(op inside {OP_MERGE, OP_ADC, OP_SBC})) || multiply_add(op) ||
         mask_dst || op == OP_MV_S_X || (widening(op) ? 2 : 1) * lmul8_of(in.vtype) < 8 ||
         in.vstart > k * per_reg || in.vl < (k + 1) * per_reg;
+    if (narrowing(op)) begin
+      int j = (count > 1) ? k / 2 : 0;
+      u.old_valid = !vm || lmul8_of(in.vtype) < 8 || in.vstart > j * per_reg ||
+          in.vl < (j + 1) * per_reg || (count > 1 && k % 2 == 1);
+    end
   endfunction
 
   function automatic string uop_text(uop_t u);

@@ -13,6 +13,8 @@ module tb_seq_rename;
   localparam logic [7:0] E8M1 = 8'h00;
   localparam logic [7:0] E8M2 = 8'h01;
   localparam logic [7:0] E16M2 = 8'h09;
+  localparam logic [7:0] E16M4 = 8'h0a;
+  localparam logic [7:0] E16MF2 = 8'h0f;
   localparam logic [7:0] E32M1 = 8'h10;
   localparam logic [7:0] E64M1 = 8'h18;
   localparam logic [7:0] E64M4 = 8'h1a;
@@ -31,9 +33,7 @@ module tb_seq_rename;
   logic        [VL_W-1:0] dispatch_vl;
   logic                   epoch;
 
-  kok_sequencer #(
-      .ALL_CLASSES(1'b1)
-  ) u_seq (
+  kok_sequencer u_seq (
       .clk            (clk),
       .rst            (rst),
       .dispatch_valid (dispatch_valid),
@@ -603,6 +603,77 @@ module tb_seq_rename;
     finish_test("permute_groups", start_errors);
   endtask
 
+  // NARROWING PAIRS AND OVERLAP
+  // Destination register j is written by micro-ops 2j and 2j+1, the first a
+  // chain register that the second merges into and maps.
+  task automatic test_narrow_pairs();
+    int start_errors = errors;
+    int insn;
+    int traps_before;
+    logic [PREG_W-1:0] old_map[4];
+
+    // vnsrl.wv v8, v16, v24 at SEW 16, LMUL 4
+    settle();
+    for (int j = 0; j < 4; j++) old_map[j] = u_rename.map_table[8+j];
+    insn = dispatched;
+    dispatch(opv(6'h2c, 1'b1, 5'd16, 5'd24, 3'b000, 5'd8), E16M4, vlmax(E16M4));
+    settle();
+    check(uops_of(insn) == 8, $sformatf("vnsrl.wv split into %0d micro-ops", uops_of(insn)));
+    for (int k = 0; k < uops_of(insn); k++) begin
+      ruop_t r = uop_of(insn, k);
+      check(r.uop.op == OP_NSRL && !r.uop.illegal && r.uop.dst == 5'(8 + k / 2)
+            && r.uop.src2 == 5'(16 + k) && r.uop.src1 == 5'(24 + k / 2) && !r.uop.src3_valid,
+            $sformatf("vnsrl.wv micro-op %0d registers", k));
+      check(r.uop.dst_chain == (k % 2 == 0) && r.uop.index == UOP_IDX_W'(k)
+            && r.uop.elem_base == VL_W'((k / 2) * (VLEN / 16)) && r.uop.src_eew == SEW_32,
+            $sformatf("vnsrl.wv micro-op %0d chain, part or element base", k));
+      check(k % 2 == 0 || r.uop.old_valid, $sformatf(
+            "vnsrl.wv micro-op %0d does not read the chain register", k));
+      check(r.pold == ((k % 2 == 0) ? old_map[k/2] : uop_of(insn, k - 1).pdst), $sformatf(
+            "vnsrl.wv micro-op %0d merges p%0d", k, r.pold));
+    end
+    for (int j = 0; j < 4; j++) begin
+      check(u_rename.map_table[8+j] == uop_of(insn, 2 * j + 1).pdst, $sformatf(
+            "v%0d not mapped to the second micro-op of its pair", 8 + j));
+    end
+
+    // The destination may overlap the lowest part of the source group.
+    traps_before = traps;
+    insn = dispatched;
+    dispatch(opv(6'h2f, 1'b1, 5'd16, 5'd3, 3'b011, 5'd16), E8M1, vlmax(E8M1));
+    dispatch(opv(6'h2e, 1'b0, 5'd4, 5'd0, 3'b100, 5'd4), E16MF2, vlmax(E16MF2));
+    settle();
+    check(!uop_of(insn, 0).uop.illegal && uops_of(insn) == 2 && uop_of(insn, 0).uop.src2 == 5'd16
+          && uop_of(insn, 1).uop.src2 == 5'd17 && uop_of(insn, 1).uop.dst == 5'd16,
+          "vnclip.wi v16, v16 at LMUL 1 is not two micro-ops over v16 and v17");
+    check(!uop_of(insn + 1, 0).uop.illegal && uops_of(insn + 1) == 1
+          && !uop_of(insn + 1, 0).uop.dst_chain && uop_of(insn + 1, 0).uop.old_valid,
+          "masked vnclipu.wx v4, v4 at LMUL 1/2 is not one micro-op keeping its tail");
+    check(traps == traps_before, "a legal narrowing overlap trapped");
+
+    // Every other overlap of the destination with the wide source is reserved.
+    insn = dispatched;
+    dispatch(opv(6'h2c, 1'b1, 5'd16, 5'd1, 3'b011, 5'd17), E8M1, vlmax(E8M1));
+    settle();
+    repeat (10) @(posedge clk);
+    dispatch(opv(6'h2d, 1'b1, 5'd8, 5'd1, 3'b011, 5'd10), E16M2, vlmax(E16M2));
+    settle();
+    repeat (10) @(posedge clk);
+    dispatch(opv(6'h2c, 1'b1, 5'd16, 5'd1, 3'b011, 5'd20), E16M4, vlmax(E16M4));
+    settle();
+    repeat (10) @(posedge clk);
+    dispatch(opv(6'h2c, 1'b0, 5'd8, 5'd1, 3'b011, 5'd0), E8M1, vlmax(E8M1));
+    settle();
+    repeat (10) @(posedge clk);
+    check(uop_of(insn, 0).uop.illegal, "vnsrl.wi v17, v16 at LMUL 1 is legal");
+    check(uop_of(insn + 1, 0).uop.illegal, "vnsra.wi v10, v8 at LMUL 2 is legal");
+    check(uop_of(insn + 2, 0).uop.illegal, "vnsrl.wi v20, v16 at LMUL 4 is legal");
+    check(uop_of(insn + 3, 0).uop.illegal, "masked vnsrl.wi v0 is legal");
+    check(traps == traps_before + 4, $sformatf(
+          "%0d traps for four illegal narrowing overlaps", traps - traps_before));
+    finish_test("narrow_pairs_overlap", start_errors);
+  endtask
+
   // ARITHMETIC DECODE
   task automatic test_arith_decode();
     int start_errors = errors;
@@ -675,6 +746,7 @@ module tb_seq_rename;
     test_whole_and_mask();
     test_permute_groups();
     test_arith_decode();
+    test_narrow_pairs();
 
     repeat (50) @(posedge clk);
     check(!status_busy, "unit still busy at the end");

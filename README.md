@@ -39,9 +39,8 @@ Kokanee is an out-of-order RISC-V vector unit for RVV 1.0 with the Zve64x subset
 
 - The full block at its final unit boundaries on both builds: decode and sequencer, rename with checkpoints, a 32-entry reorder buffer with two commits per cycle, issue queues with chaining and a registered boundary to the lanes, lanes with four 2R1W banks each, the cross-lane unit, the load-store unit with a 16-entry micro-TLB, and the line buffer with its AXI4 master.
 - Memory instructions executed today, masked or not, at every EEW: unit-stride, strided (zero and negative strides), indexed ordered and unordered with index EEW 8 to 64 and any index EMUL (gathers and scatters), whole-register (legal with `vill` set), `vlm.v`/`vsm.v` and fault-only-first loads, and the segment forms of the unit-stride, fault-only-first, strided and indexed accesses at every field count (loads walk elements in segment order, and segment stores commit and drain in element ranges that fit half the store queue). Elements that straddle a line or a page are split, a fully masked access touches no memory, and indexed stores are performed in element order. Strided and indexed accesses generate four element addresses per cycle on the large build and one on the small build.
-- Arithmetic executed today, in every form at every SEW and LMUL: `vadd`, `vsub`, `vrsub`, logic, shifts, min and max, `vmerge`, `vmv.v.*`, `vadc`, `vsbc`, `vmadc`, `vmsbc`, every compare (mask results built as a renamed chain), the mask logical ops, `vid`, `vmv.s.x`, `vmv.x.s`, the saturating, averaging and scaling ops with all four rounding modes and `vxsat`, `vmul`, `vmulh*`, `vmacc`, `vnmsac`, `vmadd`, `vnmsub`, `vsmul`, `vdiv`, `vdivu`, `vrem`, `vremu`, the widening adds and subtracts `vwadd(u)` and `vwsub(u)` in their `.vv`, `.vx`, `.wv` and `.wx` forms, the widening multiplies and multiply-adds `vwmul(u, su)` and `vwmacc(u, su, us)`, and `vzext`/`vsext` with every factor. Narrow sources reach the pipes through the spread stage of the operand network, which takes two operands and serves both integer pipes and the multiply pipe. The lanes have one SIMD adder and one shifter per pipe, a three-stage multiply-accumulate pipe built from 17x17 multipliers, and an iterative divider with a fixed latency per SEW.
+- Arithmetic executed today, in every form at every SEW and LMUL: `vadd`, `vsub`, `vrsub`, logic, shifts, min and max, `vmerge`, `vmv.v.*`, `vadc`, `vsbc`, `vmadc`, `vmsbc`, every compare (mask results built as a renamed chain), the mask logical ops, `vid`, `vmv.s.x`, `vmv.x.s`, the saturating, averaging and scaling ops with all four rounding modes and `vxsat`, `vmul`, `vmulh*`, `vmacc`, `vnmsac`, `vmadd`, `vnmsub`, `vsmul`, `vdiv`, `vdivu`, `vrem`, `vremu`, the widening adds and subtracts `vwadd(u)` and `vwsub(u)` in their `.vv`, `.vx`, `.wv` and `.wx` forms, the widening multiplies and multiply-adds `vwmul(u, su)` and `vwmacc(u, su, us)`, `vzext`/`vsext` with every factor, and the narrowing shifts and clips `vnsrl`, `vnsra`, `vnclipu` and `vnclip` in their `.wv`, `.wx` and `.wi` forms. Narrow sources reach the pipes through the spread stage of the operand network, which takes two operands and serves both integer pipes and the multiply pipe. Narrowing results are computed in place, one wide source register per micro-op, and reach their destination lanes through the pack of the same network. The lanes have one SIMD adder and one shifter per pipe, a three-stage multiply-accumulate pipe built from 17x17 multipliers, and an iterative divider with a fixed latency per SEW.
 - Cross-lane instructions executed today, in every form at every SEW and LMUL: `vrgather.vv/.vx/.vi` and `vrgatherei16` (indices past VLMAX give zero), `vslideup`, `vslidedown`, `vslide1up`, `vslide1down`, `vcompress`, every integer reduction including `vwredsum(u)` (a destination inside the source group is read from the pre-instruction map), `vcpop.m` and `vfirst.m` with their scalar results on the response port, `vmsbf`, `vmsif`, `vmsof`, `viota`, and the whole-register moves `vmv<nr>r.v` (legal with `vill` set). The issue unit streams each cross-lane micro-op's registers over the operand network into its engine and writes the engine's result back through reserved bank write slots.
-- The narrowing shifts and clips (`vnsrl`, `vnsra`, `vnclipu`, `vnclip`) are decoded and raise an illegal-instruction trap until they are built (see Known issues).
 - Precise traps for illegal instructions and for MMU page and access faults, with vstart and tval, per-instruction fault handling, squash of younger work and map restore, fault-only-first trimming, and a trap epoch on the dispatch port.
 - Memory ordering by byte mask against undrained stores, stores that never overtake older loads, store drain after commit at a line per cycle, and the line buffer's read/write ordering rules, model-checked with Rumur (`make model`, a message model and a cycle model of the lookup pipeline).
 - The reuse-managed line buffer: touch bitmaps, temporal bits (a line with no detection-table record becomes temporal at its second access in the tour, and a line the table marks temporal is installed temporal), a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, three ranked victim choices so that back-to-back fills never wait for a line just taken, and a four-entry wait buffer so a waiting load never holds back later ones.
@@ -88,18 +87,18 @@ One list holds failing tests, missed or unmeasured targets, features not yet bui
 
 Features not yet built:
 - Load data written back out of order across micro-ops, and a single request for a line that consecutive unit-stride registers share. Both were built and passed `unit-vlsu` and the memory programs of their own tree, but they were backed out of this landing because, together with segment accesses and the other changes, the `gather` program hung on the small build (no response for 200,000 cycles, after about 2,670 instructions). The load-store unit still writes load data back in micro-op order.
-- The narrowing shifts and clips (`vnsrl`, `vnsra`, `vnclipu`, `vnclip`). The lane datapaths compute them, but the four-beat micro-op that reads two source registers and the pack of the results are not built, so `ENABLE_NARROW` is off and they trap.
 - The `pnr` target. `make coverage` runs outside CI because it would add about 15 minutes on two cores. There is no rename or progress proof in `make formal`.
 
 Failing tests, listed in `dv/tests/known_failing.list`:
-- Programs that use narrowing shifts or clips (`widen_narrow`, `widen_all`, `rgen_widen_*`, `fixed_point`, `rgen_fixed_*`, `vxsat_read`). Their other instructions are covered by `widen_forms`, `fixed_single` and `rgen_saturate_*`.
+- Programs that use narrowing shifts or clips (`widen_narrow`, `widen_all`, `rgen_widen_*`, `fixed_point`, `rgen_fixed_*`, `vxsat_read`). They pass on the small build and are listed until they have also passed on the large build.
 - `axpy` on the small build: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
 
 Targets not yet met or not measured:
 - axpy reaches 47.3% of the read-port bound on the small build, where a register is half a 64-byte line and unit-stride loads read every line twice. With the line sharing described above it reached 72.5%, and rename then waited for a free physical register in about a quarter of the cycles.
 - Synthesis. Neither build has been synthesized whole: the small run was stopped after 33 minutes at 13.2 GB, before technology mapping, on a machine whose memory was exhausted, and the large run was not started. Units were synthesized alone instead, and only the lane and the issue unit on the current RTL. The large `kok_vlsu` and `kok_lbuf` runs were stopped in mapping after 55 minutes, so the MSHR and tag CAMs, victim ranking, the micro-TLB and the new load queue paths are not timed, nor the widening logic of the issue unit and the spread stage.
 - `make synth BUILD=large` cannot pass the flow's memory check today. The segment store images in `kok_vlsu_stq` (eight fields of two 512-bit beats) are inferred as one 8 x 1,024-bit memory, over the 4,096-bit limit, because the send stage reads every field at once. The small build's 2,048 bits pass.
-- The lane fails setup on paths from the spread stage's ports into the fixed-point result register: −199 ps on the large build (`spread_valid`) and −100 ps (`spread_b`). In the block they start at flops of `kok_xlu_spread`, and a lane-local select decoded from the command is the planned fix. The earlier −47 ps path from the mask fragment port now has +521 ps.
+- The lane failed setup on paths from the spread stage's ports into the fixed-point result register: −199 ps on the large build (`spread_valid`) and −100 ps (`spread_b`). The lane now registers its own operand select, decoded from the pipe command, so `spread_valid` no longer reaches the operand mux, but the lane has not been synthesized since, and the `spread_b` data path is unchanged. In the block both start at flops of `kok_xlu_spread`. The earlier −47 ps path from the mask fragment port now has +521 ps.
+- The narrowing pack (the route from each lane's result register to the P2 merge of both integer pipes) and the narrowing activity logic in X have not been synthesized, so their timing is not measured.
 - Three paths cross three units in one cycle, which the requirements forbid: the reorder buffer's squash through the issue unit's write grant into the cross-lane unit, the cross-lane unit's busy flag through the issue unit's busy register check into rename, and the ready signals of the reorder buffer and issue unit through rename's fire into the reorder buffer, issue unit and sequencer. Outputs that are not driven from a flop or one short level of logic are listed in the microarchitecture document.
 - Hold and the fast corner are not measured.
 - Coverage misses the cover point `c_trace_every_slot` (four line-buffer events in one cycle), so `make coverage` fails, and the large build's coverage is not measured.
@@ -119,6 +118,5 @@ Weaknesses:
 - A store hit and a load hit in one cycle cost the store a cycle.
 - The every-line-pinned condition cannot be reached from the ports, so its no-allocate delivery is covered by an assertion only.
 - The RAM wrapper model returns the old word on a read of the word written in the same cycle, which the macros' liberty views do not state, and no assertion covers that collision.
-- The sequencer has a test-only parameter, `ALL_CLASSES`, that passes every legal instruction so the decode of classes not yet enabled can be tested.
 - The lane datapath reference package was written from RVV 1.0 by the same designer as the datapaths, so a mistake in the spread and pack conventions they share would not show. Top-level programs check the same operations against Spike.
 - The harness waits for every older vector memory instruction before a scalar store, not only overlapping ones. By default it also dispatches instructions that use a scalar result before the response arrives, taking the value from Spike's log; `--scalar-wait` models a core that waits.
