@@ -578,6 +578,11 @@ import the same package.
   Others follow a flush or a reset given halfway through a beat, and start
   in the first cycle after it, when the divider must already be idle.
 
+- The narrowing pack route of ``kok_xlu_spread`` takes 64 sets of random
+  lane results, and every destination beat is compared with the bytes that
+  its position takes, worked out from the element layout. A copy with the
+  beats of the route swapped fails 512 checks on the small build.
+
 Mask results are compared on ``mask_bits`` alone, and every other op on
 ``result`` and ``saturated``. ``kok_lane_div_check`` asserts the divider
 handshake and its latency per SEW.
