@@ -329,7 +329,7 @@ Programs
    * - ``access_fault``
      - Load and store access faults at element 0 and at a later element, through a page that maps a physical hole
    * - ``unimplemented``
-     - Legal instructions that the unit does not execute yet, which must trap, followed by more work
+     - ``vnsrl.wv`` and ``vnclipu.wv`` between single-width work, each destination rewritten in full before it is read again
    * - ``misaligned``
      - Elements that straddle a line, a 4 KiB page and a page with A clear
    * - ``stream``
@@ -628,9 +628,7 @@ large build has not been measured.
 Planned tests
 -------------
 
-The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce``, ``xlu_mask`` and ``xlu_illegal`` pass on both builds with the cross-lane classes enabled, and so do a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``) and every pipe busy at once (``all_pipes``). ``widen_all`` and ``segment_forms`` wait for their units in the same way as the memory corner cases, and the axpy figure (``axpy``) is missed on the small build.
-
-``fixed_point`` and ``vxsat_read`` also use the narrowing clips, so ``fixed_single`` covers their single-width part, and with it every ``vxrm`` mode, in a program that passes today.
+The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce``, ``xlu_mask`` and ``xlu_illegal`` pass on both builds with the cross-lane classes enabled, and so do a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``) and every pipe busy at once (``all_pipes``). The axpy figure (``axpy``) is missed on the small build.
 
 Each of these corner cases but one also has a program with one field that runs today and passes on both builds: fault-only-first at element 0 and later (``fof_trim``), the fully masked gather on the AXI port (``gather_quiet``), strided and indexed elements that straddle a line or a page (``straddle_index``, beside ``misaligned`` for unit-stride), and strided and indexed faults resumed from ``vstart`` (``trap_resume_index``, beside ``demand_paging`` for unit-stride). The segment load that faults on a page crossing in mid-segment needs segment accesses, so it has no passing program until they are built.
 

@@ -370,16 +370,9 @@ void test_illegal(unsigned vlen) {
   check(is_illegal(b.model.execute(d), d), "mew set" + tag);
   check(std::memcmp(before.data(), b.model.vreg(6), b.vlenb) == 0, "illegal leaves state" + tag);
 
-  // legal RVV, not implemented by the unit
-  const uint32_t unimplemented[] = {
-      opv(0x2c, true, 4, 2, OPIVV, 6),         // vnsrl.wv
-  };
-  for (uint32_t insn : unimplemented) {
-    d = dispatch(insn, vtype(32, 0), 4);
-    char name[48];
-    std::snprintf(name, sizeof name, "unimplemented %08x traps", insn);
-    check(is_illegal(b.model.execute(d), d), name + tag);
-  }
+  // every legal instruction is implemented by the unit
+  d = dispatch(opv(0x2c, true, 4, 2, OPIVV, 6), vtype(32, 0), 4);
+  check(is_done(b.model.execute(d)), "vnsrl.wv runs in the implemented list" + tag);
   b.model.set_full_isa(true);
   d = dispatch(opv(kMul, true, 2, 4, OPMVV, 6), vtype(32, 0), 4);
   check(is_done(b.model.execute(d)), "vmul.vv runs in the full set" + tag);

@@ -3,8 +3,8 @@
 #define RESULTS (DATA_BASE + 0x100000)
 #define SCRATCH (DATA_BASE + 0x180000)
 
-// Legal RVV instructions that the unit does not execute yet. Each destination
-// is rewritten in full before it is read again.
+// Narrowing shifts and clips between single-width work. Each destination is
+// rewritten in full before it is read again.
 TEST_BEGIN
   li s2, RESULTS
   li s3, SCRATCH

@@ -90,7 +90,6 @@ Features not yet built:
 - The `pnr` target. `make coverage` runs outside CI because it would add about 15 minutes on two cores. There is no rename or progress proof in `make formal`.
 
 Failing tests, listed in `dv/tests/known_failing.list`:
-- Programs that use narrowing shifts or clips (`widen_narrow`, `widen_all`, `rgen_widen_*`, `fixed_point`, `rgen_fixed_*`, `vxsat_read`). They pass on the small build and are listed until they have also passed on the large build.
 - `axpy` on the small build: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
 
 Targets not yet met or not measured:
