@@ -714,11 +714,11 @@ was measured by ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - Worst path
    * - ``kok_lane``
      - large
-     - 149,064
-     - 17,700
-     - -199
-     - 183
-     - ``spread_valid[1]`` port to ``g_pipe[1].u_pipe.g_fxp.u_fxp.w_value``
+     - 159,928
+     - 18,900
+     - -289
+     - 168
+     - ``spread_a[15]`` port to ``u_mac_pipe.u_mac.m2_product[373]``
    * - ``kok_lane`` (before the ALU carry change)
      - small
      - 129,057

@@ -74,7 +74,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | The same with 4 KB pages, for information | none | large 0.125, small 0.115 | `make test` (`gather_rate`, region 21) |
 | Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 81.1%, small 47.3% (missed) | `make test` (`axpy`) |
 | Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat, 0.25 lines) | large 1.000 and 1.000 lines per cycle, small 0.250 and 0.251 | `make test` (`unit-vlsu`) |
-| Cells and setup slack at 450 MHz, ASAP7 slow corner, before placement, per unit | 0 ps or more | large `kok_lane` 149,064 cells, −199 ps (missed; +183 ps on paths that start at a flop), large `kok_issue` 109,254 cells, +132 ps. On the RTL of the previous landing (small build): `kok_rob` 22,140 cells +560 ps, `kok_rename` 14,383 +360 ps, `kok_sequencer` 5,801 +672 ps, `kok_lane` 129,057 cells −125 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
+| Cells and setup slack at 450 MHz, ASAP7 slow corner, before placement, per unit | 0 ps or more | large `kok_lane` 159,928 cells, −289 ps (missed; +168 ps on paths that start at a flop), large `kok_issue` 109,254 cells, +132 ps. On the RTL of the previous landing (small build): `kok_rob` 22,140 cells +560 ps, `kok_rename` 14,383 +360 ps, `kok_sequencer` 5,801 +672 ps, `kok_lane` 129,057 cells −125 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
 | Whole-design cells and setup slack, both builds | 0 ps or more | not measured (see Known issues) | `make synth` |
 | Line and branch coverage, small build | 90% each, and every cover point | 95.9% of lines and 98.4% of branches, 14 of 15 cover points | `make coverage BUILD=small` |
 | `.ci/run` wall time | 10 minutes aimed for lint, test and elaboration, under 75 minutes on two cores | this code on 8 cores of an otherwise idle machine, fresh clone and empty home folder: 27 min 14 s (large build 10 min 4 s, small build 4 min 17 s, mutants 10 min 50 s, formal 2 min 3 s). On two cores, before the merges of segments, widening and 27 more top-level runs per build, with the other six cores loaded: 69 min 53 s (large 30 min 28 s, small 12 min 38 s, mutants 24 min 8 s, formal 2 min 39 s). This code was not timed on two cores | `.ci/run` |
@@ -96,7 +96,7 @@ Targets not yet met or not measured:
 - axpy reaches 47.3% of the read-port bound on the small build, where a register is half a 64-byte line and unit-stride loads read every line twice. With the line sharing described above it reached 72.5%, and rename then waited for a free physical register in about a quarter of the cycles.
 - Synthesis. Neither build has been synthesized whole: the small run was stopped after 33 minutes at 13.2 GB, before technology mapping, on a machine whose memory was exhausted, and the large run was not started. Units were synthesized alone instead, and only the lane and the issue unit on the current RTL. The large `kok_vlsu` and `kok_lbuf` runs were stopped in mapping after 55 minutes, so the MSHR and tag CAMs, victim ranking, the micro-TLB and the new load queue paths are not timed, nor the widening logic of the issue unit and the spread stage.
 - `make synth BUILD=large` cannot pass the flow's memory check today. The segment store images in `kok_vlsu_stq` (eight fields of two 512-bit beats) are inferred as one 8 x 1,024-bit memory, over the 4,096-bit limit, because the send stage reads every field at once. The small build's 2,048 bits pass.
-- The lane failed setup on paths from the spread stage's ports into the fixed-point result register: −199 ps on the large build (`spread_valid`) and −100 ps (`spread_b`). The lane now registers its own operand select, decoded from the pipe command, so `spread_valid` no longer reaches the operand mux, but the lane has not been synthesized since, and the `spread_b` data path is unchanged. In the block both start at flops of `kok_xlu_spread`. The earlier −47 ps path from the mask fragment port now has +521 ps.
+- The lane fails setup on paths from the spread operand ports into the multiply pipe's M2 product register: −289 ps on the large build from `spread_a` and −251 ps from `spread_b`. The lane now registers its own operand select, decoded from the pipe command, so the `spread_valid` port (−199 ps before) no longer reaches the operand mux. The data ports still arrive at the port budget and go through the mux into the M1 partial products. The fixed-point paths are not among the 20 worst endpoints, so they are better than −192 ps, but their slack is not known. In the block the spread operands start at flops of `kok_xlu_spread`. The earlier −47 ps path from the mask fragment port now has +521 ps.
 - The narrowing pack (the route from each lane's result register to the P2 merge of both integer pipes) and the narrowing activity logic in X have not been synthesized, so their timing is not measured.
 - Three paths cross three units in one cycle, which the requirements forbid: the reorder buffer's squash through the issue unit's write grant into the cross-lane unit, the cross-lane unit's busy flag through the issue unit's busy register check into rename, and the ready signals of the reorder buffer and issue unit through rename's fire into the reorder buffer, issue unit and sequencer. Outputs that are not driven from a flop or one short level of logic are listed in the microarchitecture document.
 - Hold and the fast corner are not measured.
