@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables. The plan that registered the boundaries around rename was reviewed the same way before it was built, and its cases are in the last table. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables, among them three cases found by working the narrowing design through while it was built. The plans that registered the boundaries around rename and that write load data back out of order were reviewed the same way before they were built, and their cases are in the last two tables. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -307,6 +307,21 @@ These cases were found while the units were built, by their own tests, assertion
      - Deadlock
      - Only a request present in the lookup or store stage makes its line busy.
      - ``unit-lbuf`` test fill_beside_idle_registers (hangs on the design before the fix), top-level ``gather`` on the small build at seed 1, and the load-store checker's bound on the wait of every load tag
+   * - 52
+     - ``vnsrl.wi v8, v16, 1`` at LMUL 2 is four micro-ops in two pairs. Rename kept the chain of the first pair open after its second micro-op mapped v8, so the first micro-op of the second pair read the first pair's chain register as old vd instead of v9.
+     - Data corruption
+     - A micro-op that maps its destination closes the chain.
+     - ``unit-seq`` test narrow_pairs_overlap (the old vd of every micro-op of a ``vnsrl.wv`` at LMUL 4), and the top-level narrowing programs on both builds
+   * - 53
+     - Two narrowing micro-ops in one pipe, two cycles apart. With one result register per lane the second micro-op's beat 0 replaces it in the cycle the first micro-op's destination beat 1 is still being written.
+     - Data corruption
+     - Beat 0 results wait in a register of their own, and the result register that the pack reads loads both beats at once with beat 1, so it holds through both destination writes.
+     - ``unit-exec`` random narrowing mix, top-level ``rgen_widen_1`` and ``rgen_widen_2``
+   * - 54
+     - A masked ``vnclip.wv`` whose element in another lane saturates while the element under the lane's own bytes is inactive. Saturation checked against the lane's own active bytes sets or misses vxsat.
+     - Data corruption
+     - Each pipe forms the activity of the destination elements of its own result bytes and reports saturation against that.
+     - ``unit-exec`` checks vxsat of every narrowing clip, top-level ``vxsat_read`` and ``fixed_point``
 
 Review of the registered boundaries around rename
 --------------------------------------------------
@@ -320,32 +335,32 @@ Review of the registered boundaries around rename
      - Severity
      - Fix
      - Covered by
-   * - 52
+   * - 55
      - A queue ready that held more than room, such as register file zeroing or back-pressure, would be lost when rename counts only entries, and a micro-op would be pushed into a queue that was not ready for it.
      - Data corruption
      - None needed. The old ready had three terms: room, ``ctrl.init_done`` and ``ctrl.squash``. Room became the credit, the other two are terms of rename's accept, and the issue unit drops a micro-op that arrives in the squash cycle.
      - Issue assertions ``a_push_has_room`` (every queue) and ``a_closed_before_init`` in ``unit-exec`` and every top-level run, and the queue model of ``unit-rename_rob``, which fails a push into a full queue (test full_queue runs every queue and the buffer out of credits)
-   * - 53
+   * - 56
      - The arithmetic queue selects two micro-ops in cycle *S* - 1, and in the squash cycle *S* the memory queue pops one while the squash drops three. An entry counted both as popped and as dropped, or not at all, leaves a counter too high or too low for good.
      - Overflow or hang
      - Each entry is counted once, in the cycle it leaves. A queue's return after a squash is the sum of its pop and the dropped entries, and the popped entry is not among the dropped ones. The reorder buffer returns its count after the commits of the cycle before. Rename asserts that no counter exceeds its depth, and the top level that every counter is back at its depth from the second idle cycle.
      - ``unit-rename_rob`` test squash_credit (squashes that meet queue returns, buffer returns and leaves and drops in one queue, with every counter checked against the testbench's queues in every cycle), assertions ``a_rob_credit_bound``, ``a_queue_credit_bound`` and ``a_credits_back_when_idle`` (every top-level run)
-   * - 54
+   * - 57
      - The squash comes one cycle after rename accepts the first micro-op of a load. The micro-op is in rename's output register, in neither the reorder buffer nor a queue, so its destination and its checkpoint could be lost.
      - Lost register
      - None needed. Its destination was allocated a cycle before the squash and is in the allocated-since set of the faulting instruction's checkpoint, so the restore reclaims it, and the restore frees every checkpoint.
      - ``unit-rename_rob`` test squash_credit, which requires this case, with register conservation asserted in every cycle and no checkpoint reserved at the end
-   * - 55
+   * - 58
      - A reset in mid-traffic while credits are in use and returns are in flight, and an access in the first cycle after the reset ends.
      - Question
      - Counters, output register and return registers are reset with the queues and the buffer. Rename accepts nothing before ``ctrl.init_done``, which rises after the register file is zeroed.
      - ``unit-rename_rob`` test reset (resets with credits in use, every counter full after each reset, a micro-op accepted in the first cycle after ``ctrl.init_done``), top-level ``stream --reset-at 3000`` and ``trap_resume_index --reset-at 2000``
-   * - 56
+   * - 59
      - ``vdiv.vv v8`` accepted in cycle *a*, then ``vmv1r.v v8,v0``, which commits at once and releases the divide's destination. With the busy OR registered, the release must not free the register before the divide writes it.
      - Data corruption
      - None needed. The destination is counted in the busy OR from *a* + 2 and seen by rename from *a* + 3, and the move commits in *a* + 3 at the earliest, so its release is draining from *a* + 4.
      - ``unit-rename_rob`` (busy bits delayed as the issue unit now delays them, and a register freed while a micro-op names it fails), the rename assertion ``a_free_only_when_idle``, ``unit-exec`` random mix with divides and squashes, top-level ``reg_reuse``
-   * - 57
+   * - 60
      - With the grant one cycle late, an engine that posts results back to back would get one grant every two cycles.
      - Target
      - None needed. An engine posts its next result only after the last beat of the current write, so grants are at least five cycles apart and the cycle without a grant never holds a request.
@@ -366,32 +381,32 @@ Out-of-order load write-back and shared lines change the load path, so their pla
      - Severity
      - Fix
      - Covered by
-   * - 58
+   * - 61
      - Micro-op 0 of a two-register load has no active byte in the line it would share (masked off, below ``vstart``, or past ``vl``). If it makes no request, micro-op 1 waits for a shared tag that was never taken.
      - Deadlock
      - None needed in the RTL. Only an emitted request marks a line shared, so micro-op 1 then requests its own first line. The plan now says so.
      - ``unit-vlsu`` test shared_line_first_reader_inactive, and the top-level program ``shared_lines`` (first register masked off, below ``vstart``, and alone inside ``vl``)
-   * - 59
+   * - 62
      - Micro-op 0 faults or is trimmed at or before the line it would share, and micro-op 1 takes the last tag taken as its line 0.
      - Deadlock, data corruption
      - None needed in the RTL. A stopped micro-op emits no shared request, so micro-op 1 starts unshared. The plan now says so.
      - ``unit-vlsu`` test shared_line_after_fault_in_micro_op_0 (misaligned base on both builds), the top-level program ``shared_lines`` (fault at element 2 and at element 0, trim at element 2), and the checker's ``a_claim_of_shared_line``
-   * - 60
+   * - 63
      - Micro-op 0 reads the shared slot before micro-op 1 starts. If the count held only started readers, the tag would be freed and reused before micro-op 1 reads it.
      - Data corruption
      - None needed in the RTL, which counts the next reader when the line arrives. The plan stated the count wrongly and now states it, with the rule that an open line is never freed, asserted by ``a_open_line_held``.
      - ``unit-vlsu`` test shared_line_reader_after_write_back
-   * - 61
+   * - 64
      - A squash in the cycle in which micro-op 1 starts could count it as started and as released, or as neither.
      - Deadlock, data corruption
      - None needed in the RTL. A micro-op never starts in a squash cycle, so a squash finds the reader started (dropped) or not (released). The plan now says so, and every taken tag must be freed within a bound.
      - ``unit-vlsu`` test shared_line_released_by_squash, and assertions ``a_load_tag_freed_in_bound``, ``a_drop_of_pending_tag`` and ``a_read_of_pending_tag`` in every ``unit-vlsu`` test. No test steers a squash to the cycles just around a start
-   * - 62
+   * - 65
      - A load ``done`` decided in the squash cycle reaches the issue unit after rename has freed and allocated the register again.
      - Data corruption
      - None needed. The register is still held by the unit in the ``done`` cycle, so rename can free it only after the issue unit has registered the ``done``, and the allocation clears readiness.
      - Assertion ``a_done_register_held`` in ``unit-vlsu`` and every top-level run
-   * - 63
+   * - 66
      - A micro-op after the faulting one of a stopped load is taken out of order after the report, and its copy from ``pold`` lands after the handler reads the register.
      - Data corruption
      - None needed. Those micro-ops have no line, the out-of-order path takes only micro-ops with a line, and in-order write-back finishes them, copy and ``done`` included, before the reporting micro-op.

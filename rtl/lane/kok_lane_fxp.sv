@@ -65,10 +65,10 @@ module kok_lane_fxp
   function automatic beat_t pack_low(beat_t x, sew_e width);
     beat_t packed_value;
     packed_value = '0;
-    for (int unsigned i = 0; i < BYTES / 2; i++) begin
+    for (int unsigned slot = 0; slot < BYTES / 2; slot++) begin
       int unsigned source;
-      source = 2 * base_byte(BYTE_W'(i), width) + (i & ((1 << width) - 1));
-      packed_value[8*i+:8] = x[8*(source%BYTES)+:8];
+      source = 2 * base_byte(BYTE_W'(slot), width) + (slot & ((1 << width) - 1));
+      packed_value[8*slot+:8] = x[8*(source%BYTES)+:8];
     end
     return packed_value;
   endfunction
@@ -76,10 +76,10 @@ module kok_lane_fxp
   function automatic bytes_t pack_flags(bytes_t flags, sew_e width);
     bytes_t packed_flags;
     packed_flags = '0;
-    for (int unsigned i = 0; i < BYTES / 2; i++) begin
+    for (int unsigned slot = 0; slot < BYTES / 2; slot++) begin
       int unsigned source;
-      source = 2 * base_byte(BYTE_W'(i), width) + (i & ((1 << width) - 1));
-      packed_flags[i] = flags[source%BYTES];
+      source = 2 * base_byte(BYTE_W'(slot), width) + (slot & ((1 << width) - 1));
+      packed_flags[slot] = flags[source%BYTES];
     end
     return packed_flags;
   endfunction
