@@ -339,7 +339,7 @@ Review of the registered boundaries around rename
      - ``vdiv.vv v8`` accepted in cycle *a*, then ``vmv1r.v v8,v0``, which commits at once and releases the divide's destination. With the busy OR registered, the release must not free the register before the divide writes it.
      - Data corruption
      - None needed. The destination is counted in the busy OR from *a* + 2 and seen by rename from *a* + 3, and the move commits in *a* + 3 at the earliest, so its release is draining from *a* + 4.
-     - ``unit-rename_rob`` (busy bits delayed as the issue unit now delays them, and a register freed while a micro-op names it fails), the rename assertion ``a_free_only_when_idle``, ``unit-exec`` random mix with divides and squashes, top-level ``reg_reuse``
+     - ``unit-rename_rob`` (busy bits delayed as the issue unit now delays them, and a register freed while a micro-op names it fails), the top-level assertion ``a_freed_not_in_issue`` in every top-level run, ``unit-exec`` random mix with divides and squashes, top-level ``reg_reuse``
    * - 56
      - With the grant one cycle late, an engine that posts results back to back would get one grant every two cycles.
      - Target

@@ -196,7 +196,9 @@ The cross-lane unit drives ``lanes.xlu_busy`` from a register loaded from the ne
 
 - Reader. A micro-op accepted by rename in cycle *a* enters its queue in *a* + 1 and is counted in the issue unit's busy OR from *a* + 2, which rename sees from *a* + 3. It enters the reorder buffer in *a* + 1 and commits in *a* + 2 at the earliest. A register it reads is released by itself or a younger micro-op, so the release is draining from *a* + 3 at the earliest.
 - Writer. A producer such as ``vdiv.vv v8`` accepted in *a* is counted with its destination from *a* + 2 and seen by rename from *a* + 3. Its destination is released only by a younger micro-op, such as ``vmv1r.v v8,v0``, which rename accepts in *a* + 1 or later. That one commits in *a* + 3 at the earliest, so the release is draining from *a* + 4.
-- Squash. A squashed micro-op entered its queue in *S* - 1 at the latest, so it is counted from *S* and seen by rename from *S* + 1, the first cycle in which its reclaimed registers are draining. One that is still in the output register in *S* never reaches the issue unit, and its destination is reclaimed with the others. The reorder buffer's ``status_busy`` also sees the registered bits and the output register of rename.
+- Squash. A squashed micro-op entered its queue in *S* - 1 at the latest, so it is counted from *S* and seen by rename from *S* + 1, the first cycle in which its reclaimed registers are draining. One that is still in the output register in *S* never reaches the issue unit, and its destination is reclaimed with the others.
+
+The top level asserts that a register joining the free list is named by nothing in the issue unit's busy OR of that cycle (``a_freed_not_in_issue`` in ``kok_vpu_check``). The reorder buffer's ``status_busy`` also sees the registered bits and the output register of rename.
 
 Registered write grant and squash
 ---------------------------------

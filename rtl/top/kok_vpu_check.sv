@@ -1,4 +1,4 @@
-// Credit assertions across rename, the reorder buffer and the issue unit.
+// Credit and release assertions across rename, the reorder buffer and issue.
 module kok_vpu_check
   import kok_pkg::*;
 (
@@ -6,7 +6,9 @@ module kok_vpu_check
     input logic                      rst,
     input logic                      status_busy,
     input logic [  ROB_CREDIT_W-1:0] rob_credit,
-    input logic [QUEUE_CREDIT_W-1:0] queue_credit[QUEUES]
+    input logic [QUEUE_CREDIT_W-1:0] queue_credit  [QUEUES],
+    input logic [     PHYS_REGS-1:0] free_regs,
+    input logic [     PHYS_REGS-1:0] issue_busy_now           // issue's OR before its register
 );
 
   // IDLE UNIT
@@ -31,12 +33,28 @@ module kok_vpu_check
       idle_before && !status_busy
       |-> rob_credit == ROB_CREDIT_W'(ROB_ENTRIES) && (&queue_full_credit));
 
+  // REGISTER RELEASE
+  // Rename sees the issue unit's busy bits a cycle late, so a register that
+  // joins the free list must not be named by anything in the issue unit now.
+  // The registered load done is left out. It marks a write that landed a
+  // cycle after the load-store unit let the register go.
+  logic [PHYS_REGS-1:0] free_before;
+
+  always_ff @(posedge clk) free_before <= free_regs;
+
+  a_freed_not_in_issue :
+  assert property (@(posedge clk) disable iff (rst) ##1 !$past(
+      rst
+  ) |-> (free_regs & ~free_before & issue_busy_now) == '0);
+
 endmodule
 
 bind kok_vpu kok_vpu_check u_vpu_check (
-    .clk         (clk),
-    .rst         (rst),
-    .status_busy (status_busy),
-    .rob_credit  (u_rename.rob_credit),
-    .queue_credit(u_rename.queue_credit)
+    .clk           (clk),
+    .rst           (rst),
+    .status_busy   (status_busy),
+    .rob_credit    (u_rename.rob_credit),
+    .queue_credit  (u_rename.queue_credit),
+    .free_regs     (u_rename.free_regs),
+    .issue_busy_now(u_issue.busy_now & ~u_issue.load_done_pregs)
 );
