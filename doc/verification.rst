@@ -197,6 +197,9 @@ Options
    * - ``--mark-max-of N:M``
      - none
      - Region N must take no more cycles than region M
+   * - ``--mark-max-exec-of N:M``
+     - none
+     - Region N must take no more cycles from its first issue to its last register write than region M, which must close before it
    * - ``--mark-min-read N:F``
      - none
      - R beats in at least a fraction F of the cycles of region N

@@ -43,7 +43,8 @@ FIXED = ["vsaddu", "vsadd", "vssubu", "vssub", "vssrl", "vssra", "vaaddu", "vaad
          "vasub", "vsmul"]
 MULTIPLY = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vmacc", "vnmsac", "vmadd", "vnmsub"]
 DIVIDE = ["vdivu", "vdiv", "vremu", "vrem"]
-CLASSES = ["alu", "fixed", "saturate", "mul", "div", "widen", "extend", "mask", "xlu"]
+CLASSES = ["alu", "fixed", "saturate", "mul", "div", "widen", "extend", "mask", "xlu", "narrow",
+           "wholemove"]
 SCRATCH_BYTES = 0x8000
 
 
@@ -219,6 +220,51 @@ class Generator:
             self.emit("csrr a1, vcsr")
             self.emit("add s8, s8, a1")
 
+    # Narrowing shifts and clips of every form, with the legal overlap of
+    # the lowest wide register and now and then a reserved one
+    def narrow_step(self):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        pick = rng.random()
+        if pick < 0.08:
+            self.emit(f"csrwi vxrm, {rng.randrange(4)}")
+            return
+        if pick < 0.3:
+            self.arithmetic()
+            return
+        if (self.sew > 32 or lmul > 2) and rng.random() < 0.9:
+            return
+        wide_lmul = min(lmul + 1, 3)
+        vs2 = self.group(wide_lmul, allow_v0=True)
+        vd = self.group(lmul)
+        overlap = rng.random()
+        if overlap < 0.15 and vs2 != 0:
+            vd = vs2
+        elif overlap < 0.2 and lmul >= 0 and vs2 + (1 << lmul) < 32:
+            vd = vs2 + (1 << lmul)
+        suffix = self.mask_suffix(vd)
+        form = rng.choice(["wv", "wx", "wi"])
+        second = {"wv": f"v{self.group(lmul, allow_v0=True)}", "wx": rng.choice(SCALARS),
+                  "wi": str(rng.randrange(32))}[form]
+        self.emit(f"{rng.choice(NARROW)}.{form} v{vd}, v{vs2}, {second}{suffix}")
+        if rng.random() < 0.25:
+            self.read_vxsat()
+
+    # Whole-register moves of every count between aligned groups, with
+    # work that reads and writes the same registers in between
+    def whole_move_step(self):
+        rng = self.rng
+        if rng.random() < 0.4:
+            self.arithmetic()
+            return
+        count = rng.choice([1, 2, 4, 8])
+        vd = rng.randrange(0, 32, count)
+        vs2 = rng.randrange(0, 32, count)
+        # An occasional misaligned group must trap on both sides.
+        if count > 1 and rng.random() < 0.03:
+            vd = rng.randrange(1, 32 - count)
+        self.emit(f"vmv{count}r.v v{vd}, v{vs2}")
+
     def mask_step(self):
         rng = self.rng
         lmul = LMUL_LOG2[self.lmul]
@@ -254,6 +300,10 @@ class Generator:
             self.widen_step()
         elif name == "extend":
             self.extend_step()
+        elif name == "narrow":
+            self.narrow_step()
+        elif name == "wholemove":
+            self.whole_move_step()
         elif name == "xlu":
             # reductions, mask prefix ops, slides and compress, gathers, moves
             self.full_step_kind(self.rng.choice([6, 8, 9, 10, 11]))
