@@ -244,6 +244,8 @@ The unit raises an illegal-instruction trap for:
 - a nonzero ``vstart`` on any instruction that is not a load or store;
 - an instruction of the subset that the unit does not yet execute (see Implemented instructions).
 
+For the narrowing shifts and clips the destination may overlap the wide source group (``vs2``) only by starting on its lowest register, so ``vd`` equals ``vs2``. Every other overlap of the two, which RVV 1.0 reserves, raises an illegal-instruction trap, as a masked destination of v0 does. The narrow ``vs1`` group may overlap ``vd`` and ``vs2`` freely.
+
 Whole-register moves (``vmv1r.v`` to ``vmv8r.v``) execute with ``vill`` set, as RVV 1.0 defines them independent of ``vtype``. Spike traps them in that case, so tests of them compare against the reference model only. A nonzero ``vstart`` on an arithmetic instruction is illegal here, which RVV 1.0 permits.
 
 Illegal instructions are taken in order. Instructions dispatched after an illegal one are discarded like those after any other trap, and the unit may accept a few of them before ``dispatch_ready`` falls.

@@ -429,6 +429,18 @@ Programs
      - Strided (positive and negative strides) and indexed (index EEW 8, 16, 32 and 64, ordered and unordered) elements that straddle a line or a 4 KiB page, an ordered scatter whose split elements overlap, a split element whose second page faults on a load, a store and a gather (trap at that element, ``tval`` on the second page, no byte of the element stored), the same element masked off, and fault-only-first loads split at element 2 and at element 0, against the model only
    * - ``trap_resume_index``
      - Strided loads and negative-stride masked stores, an unordered gather, an ordered scatter and an unordered scatter over pages that the handler maps on their first fault, each resumed from ``vstart``, and a fault-only-first load that traps at element 0, is resumed, and is then trimmed on the next unmapped page
+   * - ``narrow_forms``
+     - ``vnsrl``, ``vnsra``, ``vnclipu`` and ``vnclip`` in their ``.wv``, ``.wx`` and ``.wi`` forms at every SEW and every LMUL whose wide group is legal, masked and unmasked with a tail, undisturbed and agnostic, the clips in each ``vxrm`` mode with ``vxsat`` read after each pair, shift amounts at and past the wide SEW, and ``vl`` 0 and 1
+   * - ``narrow_overlap``
+     - Narrowing with the destination on the lowest register of the wide source at LMUL 1/8 to 4, with the destination equal to ``vs1``, with overlapping sources and unmasked into v0, each behind LMUL 8 work in flight. Then the reserved overlaps (destination on a higher part of the wide source), a masked destination in v0, misaligned groups, SEW 64 and LMUL 8. Every one of these must trap and change nothing, and the narrowing after it must run
+   * - ``narrow_trap``
+     - A load page fault in the fourth register of an LMUL 8 group whose old contents three older narrowings are still reading, a masked load fault, a store page fault of a narrow result, and an illegal narrowing inside a stream of narrowings, with a repeated pass for the reset under traffic
+   * - ``whole_move_rate``
+     - An LMUL 8, SEW 64 ``vadd.vv`` alone (region 3) and a ``vmv8r.v`` alone (region 4), where region 4 must take no more cycles from its first issue to its last register write than region 3. Then ``vmv1r.v`` to ``vmv8r.v`` under every kind of ``vtype`` and ``vl`` = 0, chained through each other, onto themselves, between two writes of their source and in a burst of twelve, followed by the misaligned, reserved-count and masked forms, which must trap
+   * - ``load_order``
+     - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, and a strided load that faults part way
+   * - ``credit_stress``
+     - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rmem_<seed>``, ``rmemone_<seed>``
@@ -441,7 +453,7 @@ Random programs
 
 ``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
 
-With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` and ``saturate`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate.
+With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves), ``narrow`` (the narrowing shifts and clips in every form with ``vxrm`` writes and ``vxsat`` reads, with the destination on the lowest wide register in about one case in seven and on a higher one, which must trap, in one in twenty) or ``wholemove`` (``vmv1r.v`` to ``vmv8r.v`` between aligned groups, mixed with the implemented arithmetic, with an occasional misaligned destination). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu``, ``saturate`` and ``wholemove`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate.
 
 ``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike. With ``--one-field`` the same draws are made but every access has one field, which gives ``tests/rmemone_<seed>.S`` for seeds 1 to 4. They run without ``--full-isa``, because every access they draw is implemented.
 
