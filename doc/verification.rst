@@ -438,7 +438,7 @@ Programs
    * - ``whole_move_rate``
      - An LMUL 8, SEW 64 ``vadd.vv`` alone (region 3) and a ``vmv8r.v`` alone (region 4), where region 4 must take no more cycles from its first issue to its last register write than region 3. Then ``vmv1r.v`` to ``vmv8r.v`` under every kind of ``vtype`` and ``vl`` = 0, chained through each other, onto themselves, between two writes of their source and in a burst of twelve, followed by the misaligned, reserved-count and masked forms, which must trap
    * - ``load_order``
-     - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, and a strided load that faults part way
+     - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, two registers that share a line where the first has no request of its own (every element masked off, below ``vstart``, or the second past ``vl``), page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, a strided load that faults part way, and a first register that faults or is trimmed on the line it shares with the second. One run adds random MMU flushes, so translations miss in the middle of a group
    * - ``credit_stress``
      - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts
    * - ``rgen_<class>_<seed>``

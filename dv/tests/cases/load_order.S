@@ -107,6 +107,35 @@ TEST_BEGIN
   STORE_GROUP v16
   EXPECT_TRAPS(1, 0)
 
+  // SHARED LINES
+  // From a base 16 bytes into a line, the first two registers of a group
+  // share a line on both builds. Each case leaves the first register
+  // without a request of its own: every element masked off, below vstart,
+  // or past vl so the second register has none.
+  vsetvli t1, s11, e8, m8, tu, mu
+  vle8.v v16, (a0)
+  addi a2, a0, 16
+  srli t5, s5, 3
+  vsetvli t1, s11, e64, m2, tu, mu
+  vid.v v2
+  addi t3, t5, -1
+  vmsgtu.vx v0, v2, t3
+  vle64.v v8, (a2), v0.t
+  vadd.vv v12, v8, v8
+  csrw vstart, t5
+  vle64.v v10, (a2)
+  vadd.vv v14, v10, v8
+  vsetvli t1, t5, e64, m2, tu, mu
+  vle64.v v16, (a2)
+  vsetvli t1, s11, e64, m2, tu, mu
+  vadd.vv v18, v16, v10
+  vsetvli t1, s11, e8, m1, tu, mu
+  la a1, mask_pattern
+  vle8.v v0, (a1)
+  STORE_GROUP v8
+  STORE_GROUP v16
+  EXPECT_TRAPS(6, 0)
+
   // PAGE FAULT IN THE MIDDLE OF AN LMUL=8 GROUP
   // fill the page before the A-clear page
   vsetvli t1, s11, e8, m8, tu, mu
@@ -160,6 +189,23 @@ TEST_BEGIN
   vadd.vv v24, v8, v16
   STORE_GROUP v8
   STORE_GROUP v24
+
+  // the first register faults on the line it shares with the second, as a
+  // trap and as a fault-only-first trim
+  li a2, FAULT_NOA_PAGE - 8
+  srli t3, s5, 1
+  sub a2, a2, t3
+  vsetvli t1, s11, e8, m2, tu, mu
+  vle8.v v8, (a2)
+  EXPECT_TRAPS(7, 4)
+  vsetvli t1, s11, e64, m2, tu, mu
+  vle64.v v10, (a2)
+  EXPECT_TRAPS(8, 5)
+  vle64ff.v v12, (a2)
+  csrr t5, vl
+  vsetvli t1, s11, e64, m2, tu, mu
+  vadd.vv v14, v12, v10
+  STORE_GROUP v8
 
   // LOAD STREAM
   // four passes of loads into every group, for a reset in mid-traffic
