@@ -440,7 +440,7 @@ Programs
    * - ``load_order``
      - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, two registers that share a line where the first has no request of its own (every element masked off, below ``vstart``, or the second past ``vl``), page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, a strided load that faults part way, and a first register that faults or is trimmed on the line it shares with the second. One run adds random MMU flushes, so translations miss in the middle of a group
    * - ``credit_stress``
-     - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts
+     - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts. Each trap is followed in the log by loads, which the harness offers as wrong-path instructions while the trap is owed, so that loads are renamed and then squashed
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rmem_<seed>``, ``rmemone_<seed>``

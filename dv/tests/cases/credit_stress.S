@@ -107,6 +107,30 @@ TEST_BEGIN
   STORE_ALL
   EXPECT_TRAPS(2, 4)
 
+  // TRAPS WITH LOADS RIGHT BEHIND
+  // The harness offers the next instructions while a trap is owed, so these
+  // loads are often accepted, renamed and squashed.
+  CHAIN 2
+  vsetvli t1, s11, e8, m8, tu, mu
+  li a2, FAULT_NOA_PAGE - 40
+  vle8.v v16, (a2)
+  vle8.v v8, (a0)
+  vle8.v v24, (a0), v0.t
+  CROSS 2
+  vsetvli t1, s11, e16, m2, tu, mu
+  vadd.vv v3, v4, v6
+  vle16.v v2, (a0)
+  li t2, 6
+  vlse16.v v4, (a0), t2
+  CHAIN 2
+  vsetvli t1, s11, e32, m4, tu, mu
+  li a2, FAULT_NOA_PAGE - 8
+  vse32.v v4, (a2)
+  vle32.v v4, (a0)
+  vle32.v v8, (a0)
+  STORE_ALL
+  EXPECT_TRAPS(4, 7)
+
   // a long stream of all of it, for a reset in mid-traffic
   li t4, 3
 2:
@@ -118,7 +142,7 @@ TEST_BEGIN
   vse8.v v8, (s2)
   addi t4, t4, -1
   bnez t4, 2b
-  EXPECT_TRAPS(3, 7)
+  EXPECT_TRAPS(3, 10)
   STORE_ALL
   TEST_PASS
 
