@@ -497,7 +497,14 @@ void Harness::process_transfers() {
   // RESPONSE
   if (s.resp_fire) check_response();
   else if (!pending_.empty() && cycle_ - std::max(pending_.front().dispatched_at, last_response_) > kStallLimit) {
-    fail("no response for " + std::to_string(kStallLimit) + " cycles");
+    const Expected& oldest = pending_.front();
+    std::string what = oldest.event == SIZE_MAX ? "the reset probe"
+                                                : "log line " + std::to_string(log_.events[oldest.event].line) + " (" +
+                                                      hex(log_.events[oldest.event].insn) + ")";
+    fail("no response for " + std::to_string(kStallLimit) + " cycles to " + what + ", dispatched at cycle " +
+         std::to_string(oldest.dispatched_at) + ", with " + std::to_string(pending_.size()) + " owed, " +
+         std::to_string(axi_->reads_in_flight()) + " AXI reads in flight" +
+         (axi_->writes_in_flight() ? " and writes in flight" : " and no writes"));
     hung_ = true;
   }
   if (!pending_.empty() || s.busy || slot_.valid) region_quiet_since_ = cycle_ + 1;
