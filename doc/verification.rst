@@ -430,7 +430,7 @@ Programs
    * - ``trap_resume_index``
      - Strided loads and negative-stride masked stores, an unordered gather, an ordered scatter and an unordered scatter over pages that the handler maps on their first fault, each resumed from ``vstart``, and a fault-only-first load that traps at element 0, is resumed, and is then trimmed on the next unmapped page
    * - ``narrow_forms``
-     - ``vnsrl``, ``vnsra``, ``vnclipu`` and ``vnclip`` in their ``.wv``, ``.wx`` and ``.wi`` forms at every SEW and every LMUL whose wide group is legal, masked and unmasked with a tail, undisturbed and agnostic, the clips in each ``vxrm`` mode with ``vxsat`` read after each pair, shift amounts at and past the wide SEW, and ``vl`` 0 and 1
+     - ``vnsrl``, ``vnsra``, ``vnclipu`` and ``vnclip`` in their ``.wv``, ``.wx`` and ``.wi`` forms at every SEW and every LMUL whose wide group is legal, masked and unmasked with a tail, undisturbed and agnostic, the clips in each ``vxrm`` mode with ``vxsat`` read after each pair, shift amounts at and past the wide SEW, narrowings that read a wide group an older add is still writing and whose results are read at once, a clip that saturates only in the last element of an LMUL 4 result with ``vxsat`` read right after, and ``vl`` 0 and 1
    * - ``narrow_overlap``
      - Narrowing with the destination on the lowest register of the wide source at LMUL 1/8 to 4, with the destination equal to ``vs1``, with overlapping sources and unmasked into v0, each behind LMUL 8 work in flight. Then the reserved overlaps (destination on a higher part of the wide source), a masked destination in v0, misaligned groups, SEW 64 and LMUL 8. Every one of these must trap and change nothing, and the narrowing after it must run
    * - ``narrow_trap``

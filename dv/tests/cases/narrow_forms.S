@@ -78,6 +78,44 @@ TEST_BEGIN
   RES_VX vnclipu.wx, 8
   RES_VX vnsrl.wx, 8
 
+  // Narrowings that read a wide group still being written, and whose
+  // results the next instruction reads at once
+  li t0, -1
+  vsetvli t1, t0, e16, m8, tu, mu
+  vadd.vv v8, v8, v16
+  vsetvli t1, t0, e8, m4, tu, mu
+  vnclip.wv v24, v8, v28
+  vadd.vv v28, v24, v24
+  vnsra.wi v4, v8, 3, v0.t
+  vnclipu.wx v20, v8, s4
+  vsetvli t1, t0, e16, m8, tu, mu
+  vsub.vv v16, v8, v16
+  vsetvli t1, t0, e16, m4, tu, mu
+  vnsrl.wv v8, v16, v4
+  READ_VXSAT
+  vsetvli t1, t0, e8, m8, tu, mu
+  vse8.v v0, (s2)
+  add s2, s2, t1
+  vse8.v v8, (s2)
+  add s2, s2, t1
+  vse8.v v24, (s2)
+  add s2, s2, t1
+
+  // Saturation in the last element of an LMUL 4 result only, read at once
+  vsetvli t1, t0, e32, m8, tu, mu
+  vmv.v.i v8, 0
+  addi t2, t1, -1
+  li t3, 0x1ffffffff
+  vmv.s.x v16, t3
+  vslideup.vx v8, v16, t2
+  vsetvli t1, t0, e16, m4, tu, mu
+  vnclipu.wi v24, v8, 0
+  READ_VXSAT
+  vnclip.wi v24, v8, 1
+  READ_VXSAT
+  vse16.v v24, (s2)
+  add s2, s2, s6
+
   // vl of 0 and 1
   SOURCES e16, m2
   vsetivli t1, 0, e16, m2, tu, mu
