@@ -34,6 +34,9 @@ TESTS_COMMITS := $(addprefix $(TESTS_DIR)/,$(addsuffix .commits,$(TESTS_ALL)))
 
 .PHONY: tests tests-replay tests-clean
 .SECONDARY: $(TESTS_ELFS) $(addprefix $(TESTS_DIR)/,$(addsuffix .S,$(TESTS_RANDOM)))
+# Programs of seeds outside the lists, such as soak runs, keep their ELF too.
+.PRECIOUS: $(TESTS_DIR)/rgen_%.S $(TESTS_DIR)/rgen_%.elf $(TESTS_DIR)/rmem_%.S $(TESTS_DIR)/rmem_%.elf \
+  $(TESTS_DIR)/rmemone_%.S $(TESTS_DIR)/rmemone_%.elf $(TESTS_DIR)/rand_%.S $(TESTS_DIR)/rand_%.elf
 
 tests: $(TESTS_COMMITS)
 
