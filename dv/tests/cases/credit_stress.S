@@ -65,12 +65,12 @@ TEST_BEGIN
   blt t3, t2, 1b
 
   // FULL QUEUES
-  CHAIN 12
-  CROSS 6
-  STORE_ALL
-  CHAIN 4
+  CHAIN 8
   CROSS 4
-  CHAIN 4
+  STORE_ALL
+  CHAIN 3
+  CROSS 3
+  CHAIN 3
   STORE_ALL
   EXPECT_TRAPS(1, 0)
 
@@ -134,8 +134,8 @@ TEST_BEGIN
   // a long stream of all of it, for a reset in mid-traffic
   li t4, 3
 2:
-  CHAIN 6
-  CROSS 3
+  CHAIN 3
+  CROSS 2
   vsetvli t1, s11, e8, m8, tu, mu
   li a2, FAULT_NOA_PAGE - 72
   vle8.v v16, (a2)

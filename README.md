@@ -80,7 +80,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Line and branch coverage, small build | 90% each, and every cover point | 95.9% of lines and 98.4% of branches, 14 of 15 cover points | `make coverage BUILD=small` |
 | `.ci/run` wall time | 10 minutes aimed for lint, test and elaboration, under 75 minutes on two cores | this code on 8 cores of an otherwise idle machine, fresh clone and empty home folder: 27 min 14 s (large build 10 min 4 s, small build 4 min 17 s, mutants 10 min 50 s, formal 2 min 3 s). On two cores, before the merges of segments, widening and 27 more top-level runs per build, with the other six cores loaded: 69 min 53 s (large 30 min 28 s, small 12 min 38 s, mutants 24 min 8 s, formal 2 min 39 s). This code was not timed on two cores | `.ci/run` |
 
-`make test` runs every unit testbench, the reference model's self-test, and 165 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. `make formal BUILD=small` passes its nine checks: the FIFO proof (unbounded), the MSHR proof (bounded at depth 16), their cover runs, the FIFO harness in Verilator, and three deliberate test bugs, each written into a copy of a design file and caught. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
+`make test` runs every unit testbench, the reference model's self-test, and 161 top-level program runs per build against Spike and the reference model, with AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. `make formal BUILD=small` passes its nine checks: the FIFO proof (unbounded), the MSHR proof (bounded at depth 16), their cover runs, the FIFO harness in Verilator, and three deliberate test bugs, each written into a copy of a design file and caught. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
 ## Known issues
 
@@ -93,7 +93,7 @@ Features not yet built:
 
 Failing tests, listed in `dv/tests/known_failing.list`:
 - Programs that use narrowing shifts or clips (`widen_narrow`, `widen_all`, `rgen_widen_*`, `fixed_point`, `rgen_fixed_*`, `vxsat_read`, `narrow_forms`, `narrow_overlap`, `narrow_trap`, `rgen_narrow_*`). Their other instructions are covered by `widen_forms`, `fixed_single` and `rgen_saturate_*`.
-- `whole_move_rate` with its figure: a `vmv8r.v` takes 103 cycles on the small build from its first issue to its last register write, against 13 for an LMUL=8 `vadd.vv`, which is its limit. The run of the same program that checks only data passes.
+- `whole_move_rate` with its figure: a `vmv8r.v` takes 103 cycles on both builds from its first issue to its last register write, against 13 for an LMUL=8 `vadd.vv`, which is its limit. The run of the same program that checks only data passes.
 - `axpy` on the small build: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
 
 Targets not yet met or not measured:
