@@ -14,8 +14,6 @@ module kok_rename_formal
     input logic                    offer_dst_valid,
     input logic                    offer_chain,
     input logic [       DST_W-1:0] offer_dst,
-    input logic                    rob_room,
-    input logic [      QUEUES-1:0] queue_ready,
     input logic [COMMIT_WIDTH-1:0] commit_try,
     input logic [COMMIT_WIDTH-1:0] fault_try,
     input logic                    squash_try,
@@ -90,7 +88,6 @@ module kok_rename_formal
     uop.dst = AREG_W'(open ? open_dst : offer_dst) + (chain ? '0 : AREG_W'(index));
   end
 
-  assign u_uop.valid = offer && !rst;
   assign u_uop.uop = uop;
   assign fire = u_uop.valid && u_uop.ready;
 
@@ -134,7 +131,12 @@ module kok_rename_formal
 
   assign count  = tail - head;
   assign squash = fault_pending && squash_try && !rst;
-  assign alloc  = u_alloc.valid && u_alloc.ready;
+  assign alloc  = u_alloc.valid && !squash;
+
+  // The stream holds back while the model buffer and rename's output
+  // register could fill it, because rename's credits are sized for the full
+  // buffer.
+  assign u_uop.valid = offer && !rst && count + POS_W'(u_alloc.valid) < POS_W'(ROB_SIZE);
 
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) slot[k] = SLOT_W'(head + POS_W'(k));
@@ -158,9 +160,30 @@ module kok_rename_formal
   assign u_commit.valid = commit_valid;
   assign u_commit.restore = squash;
   assign u_commit.restore_ckpt = fault_ckpt;
-  assign u_alloc.ready = rob_room && count < POS_W'(ROB_SIZE) && !squash;
   assign u_alloc.rob_idx = ROB_IDX_W'(tail[SLOT_W-1:0]);
-  assign u_issue.queue_ready = queue_ready;
+
+  // CREDITS
+  // The buffer returns its commits, or every entry at a squash, a cycle
+  // later. Each queue entry leaves the cycle after its push, and a push
+  // dropped by the squash is returned by rename itself.
+  logic [ROB_CREDIT_W-1:0] rob_credit;
+  logic [QUEUES-1:0][QUEUE_CREDIT_W-1:0] queue_credit;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rob_credit   <= '0;
+      queue_credit <= '0;
+    end else begin
+      rob_credit <= squash ? ROB_CREDIT_W'(count) : ROB_CREDIT_W'(commits);
+      for (int q = 0; q < QUEUES; q++) begin
+        queue_credit[q] <= QUEUE_CREDIT_W'(u_issue.valid && !squash
+            && unit_queue(u_issue.ruop.uop.unit) == queue_e'(q));
+      end
+    end
+  end
+
+  assign u_alloc.credit = rob_credit;
+  assign u_issue.credit = queue_credit;
 
   // Every register is held back or let go together, which keeps the proof
   // small. Which registers drain first does not change the partition.
@@ -242,6 +265,12 @@ module kok_rename_formal
     allocated = 1'b0;
     allocated_twice = 1'b0;
     released = 1'b0;
+    if (u_alloc.valid && u_alloc.ruop.uop.dst_valid && u_alloc.ruop.pdst == watched) begin
+      allocated = 1'b1;
+    end
+    if (u_alloc.valid && u_alloc.ruop.release_valid && u_alloc.ruop.prelease == watched) begin
+      released = 1'b1;
+    end
     for (int e = 0; e < ROB_SIZE; e++) begin
       if (live[e] && e_dst[e] && e_pdst[e] == watched) begin
         allocated_twice = allocated_twice || allocated;
