@@ -538,19 +538,47 @@ written.
 Synthesis
 ---------
 
-``make synth`` synthesizes the whole build (top ``kok_vpu``) with the
-synthesis step of the OpenROAD flow, maps it to the ASAP7 RVT cells at the
-slow corner (SS, 0.63 V, 100 C) and times the netlist with OpenSTA against
-the same libraries. The flow is found through ``FLOW_HOME``, which must name
-the ``flow`` folder of an OpenROAD-flow-scripts installation with its own
-Yosys and OpenROAD. OpenSTA (``sta``) and ``python3`` must be on ``PATH``.
-Each run starts with the flow's ``clean_synth``, writes into
-``build/$(BUILD)/syn/<top>`` and uses two threads.
+``make synth`` synthesizes and times the whole block of one build. A flat
+run of either build does not fit in the memory of a machine shared with
+other jobs, so the block is synthesized by hierarchy:
 
-``SYNTH_TOP`` synthesizes one unit alone from the same config and SDC, for
-example ``make synth BUILD=small SYNTH_TOP=kok_lane``. The unit's interface
-ports become one port per signal (``cmd.pipe_cmd``), every port gets the
-block's port constraints, and the report gives the unit as one row.
+- The synthesis step of the OpenROAD flow maps every unit once
+  (``kok_sequencer``, ``kok_rename``, ``kok_rob``, ``kok_issue``,
+  ``kok_lane``, ``kok_xlu``, ``kok_vlsu`` and ``kok_lbuf``), each with the
+  unit as the design top, into ``build/$(BUILD)/syn/<unit>``.
+- It then maps the top level ``kok_vpu`` with every unit as a black box
+  into ``build/$(BUILD)/syn/kok_vpu``. The top level keeps the spread stage
+  (``kok_xlu_spread``), the counters and the glue between units.
+- OpenSTA reads the top netlist and every unit netlist, links them into the
+  whole block and times it with ``syn/constraint.sdc``, so paths that cross
+  unit boundaries are timed whole. Reports go to
+  ``build/$(BUILD)/syn/timing/kok_vpu``.
+
+Every part is mapped to the ASAP7 RVT cells at the slow corner (SS, 0.63 V,
+100 C) and timed against the same libraries. Logic is not optimized across
+unit boundaries, so a constant that the top ties to a unit port stays a
+port inside the unit. The lanes are one module, and each lane gets its
+index on the ``lane_index`` port, which the top ties to a constant. The
+lane's index arithmetic (its element numbers and v0 bit selects) is
+therefore built for every lane, which costs some cells and a few gate
+levels over a lane specialized by a parameter.
+
+The parts run one after another, each with the flow's ``clean_synth`` and
+two threads, and each under an address-space limit of ``SYNTH_MEMORY_GB``
+gigabytes (12 unless set), so that a run that grows without bound fails
+instead of starving the machine. A part is made again whenever a file under
+``rtl/``, the config, the SDC or ``syn/keep_units.tcl`` is newer than its
+netlist, so a second ``make synth`` with nothing changed only times the
+block again. A part that fails does not stop the others. Its instances are
+then linked as black boxes and the report fails. The flow is found through
+``FLOW_HOME``, which must name the ``flow`` folder of an
+OpenROAD-flow-scripts installation with its own Yosys and OpenROAD.
+OpenSTA (``sta``), ``prlimit`` and ``python3`` must be on ``PATH``.
+
+``SYNTH_TOP`` synthesizes and times one unit alone from the same config and
+SDC, for example ``make synth BUILD=small SYNTH_TOP=kok_lane``. The unit's
+interface ports become one port per signal (``cmd.pipe_cmd``), and every
+port gets the block's port constraints.
 
 The flow reads ``syn/config.mk`` and ``syn/constraint.sdc``, which are meant
 to serve ``make pnr`` as well. The settings that differ from the flow's
@@ -568,18 +596,25 @@ defaults are listed below.
    * - ``SYNTH_SLANG_ARGS = --unroll-limit=100000``
      - the age matrices of the line buffer victim choice and the detection
        table unroll past slang's default of 4,000 iterations
+   * - ``SYNTH_SLANG_ARGS += --allow-toplevel-iface-ports``
+     - lets a unit with interface ports be the design top
    * - ``SYNTH_ARGS = -noabc -nofsm -noshare``
-     - ABC runs once, at the end, on the liberty cells. FSM extraction spent over
-       five minutes on one line buffer register and SAT-based sharing over
-       ten minutes on the large build, neither finishing. State encodings
-       and shared operators are chosen in the RTL
+     - ABC runs once, at the end, on the liberty cells. FSM extraction spent
+       over five minutes on one line buffer register and SAT-based sharing
+       over ten minutes on the large build, neither finishing. State
+       encodings and shared operators are chosen in the RTL
+   * - ``ABC_AREA = 1``
+     - ABC maps with one delay-driven pass (``map -B 0.9``) and then sizes
+       and buffers the netlist. The flow's default script repeats its
+       restructuring five times and ran for over 15 minutes on the 70,000
+       gates of the small line buffer without finishing. The whole
+       synthesis of that unit takes 4 minutes with this setting
    * - ``ADDER_MAP_FILE`` empty
      - adders are left to ABC
    * - ``SYNTH_CANONICALIZE_TCL = syn/keep_units.tcl``
-     - keeps every unit as its own module, so cells and paths can be
-       reported per unit. Logic is not optimized across unit boundaries
-   * - ``SYNTH_SLANG_ARGS += --allow-toplevel-iface-ports``
-     - lets a unit with interface ports be synthesized alone
+     - in the top-level run, renames every unit module to its plain name
+       and makes it a black box, so the top netlist instantiates the unit
+       netlists. It does nothing in a unit run
    * - ``CORNER = WC``, ``CORNERS = WC BC``
      - maps at the slow corner and gives the layout flow both corners
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
@@ -629,6 +664,13 @@ is unbuffered until placement, so its delay in a pre-layout run means
 nothing. ``syn/timing.tcl`` sets ``pre_layout`` before it reads the SDC, and
 the SDC then cuts every path from ``rst``, so only data paths are reported.
 The flow's own stages read the SDC without that variable and time the reset.
+There is no other timing exception.
+
+In a unit run the same port constraints stand for the neighbouring units,
+which they do not model exactly. The flow's ABC step maps against the clock
+period alone and is never told the input delays, so a path from an input
+port is mapped as if it had the whole cycle. Only the block run gives the
+real paths between units.
 
 RAM arrays
 ~~~~~~~~~~
@@ -637,222 +679,138 @@ The flow refuses an inferred memory of more than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``), and ``make synth`` keeps that limit. The RAM
 wrappers map every larger ``kok_ram_1r1w`` onto register file macros, as
 listed in the RAM macros section of the microarchitecture note, and the
-flow reads the macros as black boxes. An earlier run of
-``make synth BUILD=small`` found 86 inferred memories and none past the
-limit. The largest is the line data at exactly 4,096 bits (8 x 512).
+flow reads the macros as black boxes.
 
 On the large build the load-store unit does not pass this check. The
 segment image of the store queue (``seg_image`` in ``kok_vlsu_stq``, eight
-fields of two 512-bit beats) is inferred as one memory of 8 x 1,024 bits,
-and ``make synth BUILD=large SYNTH_TOP=kok_vlsu`` stops in memory inference.
+fields of two 512-bit beats) is inferred as one memory of 8 x 1,024 bits.
 The send stage reads every field of the image at once, so it cannot move
-onto a one-port-read macro as it stands. It is listed as a known issue. A
-run with ``SYNTH_MEMORY_MAX_BITS=8192`` on the make command line, which
-lets this array through as flops and changes nothing else, passed memory
-inference and was stopped by hand after 55 minutes in technology mapping,
-to free the machine for the other checks. The large load-store unit
-therefore has no figures.
+onto a one-port-read macro as it stands. It is listed as a known issue.
 
 Reports
 ~~~~~~~
 
 ``scripts/timing_report.py`` reads the flow's cell report
-(``synth_stat.txt``) and the OpenSTA reports that ``syn/timing.tcl`` writes
-to ``reports/asap7/kok_vpu/base/timing``, and prints the summary that is
-also kept in ``build/$(BUILD)/syn/summary.txt``. It gives the cells and area
-of every unit, the failing endpoints and negative slack per unit, and the
-five worst setup paths of each unit by start and end point. A path belongs
-to the unit of its capturing flop, and paths to output ports are listed
-under the top level. Negative slack does not fail the target, and those
-paths are printed again as a list of failing setup paths. A missing report,
-a unit without cells or paths, or cell counts that do not add up to the
-design total fail the target.
+(``synth_stat.txt``) of every part and the OpenSTA reports that
+``syn/timing.tcl`` writes, and prints the summary that is also kept in
+``build/$(BUILD)/syn/timing/<top>/summary.txt``. It gives:
 
-The summary also gives the worst slack of the paths that start at a flop.
-For a unit synthesized alone this leaves out its input ports, whose 667 ps
-of input delay stands for the neighbouring unit and a wire. Note that the
-flow's ABC step maps against the clock period alone and is never told the
-input delays, so a path from an input port is mapped as if it had the
-whole cycle. A unit run also lists every output port whose worst path
-starts at an input port, or starts at a flop and reaches the port more than
-150 ps after the clock edge. That is about the clock-to-output delay of a
-flop and one gate with its fanout at the slow corner. The per-signal data
-is kept in ``boundary.rpt`` next to the other reports.
+- the instances, cells and area of every unit, the top level and the block
+- the worst slack, total negative slack and worst slack of paths that start
+  at a flop, for the block
+- the endpoints, failing endpoints, negative slack and worst slack of every
+  unit, where a path belongs to the unit of its capturing flop and paths to
+  output ports belong to the top level
+- the five worst setup paths of every unit by start and end point
+- every failing path, with the bits of one bus folded into one line that
+  gives the worst slack and the number of failing endpoints
+
+Negative slack does not fail the target, but a missing netlist, cell report
+or report file, a report line that the script does not understand, or a
+unit that the top netlist does not instantiate does. A unit run also lists
+every output port whose worst path starts at an input port, or starts at a
+flop and reaches the port more than 150 ps after the clock edge. That is
+about the clock-to-output delay of a flop and one gate with its fanout at
+the slow corner. The per-signal data is kept in ``boundary.rpt``.
 
 Results
 ~~~~~~~
 
-Neither build has been synthesized whole on the current RTL. Every run
-below was made on a machine shared with six other jobs, with each job
-limited to six of the eight cores.
-
-- ``make synth BUILD=small`` was stopped by hand after 33 minutes, at
-  13.2 GB resident, in the fine optimization ahead of technology mapping,
-  because the machine's memory and swap were both used up. An earlier
-  attempt was killed by the kernel at 7.0 GB after 58 minutes.
-- ``make synth BUILD=large`` was not started. Its elaborated netlist is
-  about 3.5 times the small build's, and its load-store unit stops at the
-  memory check (see RAM arrays).
-
-Both builds were therefore synthesized unit by unit with ``SYNTH_TOP``,
-from the same config and SDC. Each unit port carries the block's port
-constraints, so no path between units is timed whole. The table gives
-every unit run on the current RTL, with the worst setup slack of all paths
-and of the paths that start at a flop, both at the slow corner. Each row
-was measured by ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
+The small build was synthesized part by part with the rules of
+``make synth BUILD=small``, one part at a time, on a machine shared with
+other jobs. The block was then timed with the netlists that existed, and
+the parts without a netlist were linked as black boxes, so the target
+reports the block as incomplete. Each figure below was measured with the
+rules and scripts of ``make synth BUILD=small``. The timing step was run on
+its own, because the target would have started the missing parts again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 11 10 10 10 35
+   :widths: 18 12 12 14 22 22
 
-   * - Unit
-     - Build
+   * - Part
      - Cells
      - Area (um2)
-     - Slack (ps)
-     - From flops (ps)
-     - Worst path
-   * - ``kok_lane``
-     - large
-     - 149,064
-     - 17,700
-     - -199
-     - 183
-     - ``spread_valid[1]`` port to ``g_pipe[1].u_pipe.g_fxp.u_fxp.w_value``
-   * - ``kok_lane`` (before the ALU carry change)
-     - small
-     - 129,057
-     - 15,300
-     - -125
-     - 173
-     - ``spread_valid[1]`` port to ``g_pipe[1].u_pipe.g_fxp.u_fxp.w_value``
-   * - ``kok_issue``
-     - large
-     - 109,254
-     - 13,600
-     - 132
-     - 394
-     - ``ctrl.squash`` port to ``lanes.xlu_wr_grant`` port
-
-Every failing path of the lanes starts at an input port from the spread
-stage (``kok_xlu_spread``), which feeds the spread operands of ``vzext``
-and ``vsext`` into the integer pipes in X. The worst paths are listed below, with the
-best slack each reached. In the block both ports are driven from spread
-stage flops, through one multiplexer for ``spread_b``, and cross the lane
-array on their way. The lanes' own paths meet timing with 183 ps to spare
-on the large build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 12 36
-
-   * - Path
-     - Large (ps)
-     - Small (ps)
-     - Logic after the port
-   * - ``spread_valid`` to the fixed-point pipe's ``w_value``
-     - -199
-     - -125
-     - operand select with a fanout of 64, the adder and the result select
-   * - ``spread_b`` to the fixed-point pipe's ``w_value``
-     - -100
-     - not measured
-     - the same without the select fanout
-
-The mask fragment path that failed before (``mask_fragment`` through the
-ALU adder's carry chain into ``w_result``, -47 ps on the small build) now
-has 521 ps to spare on the large build. The ALU adder no longer sends the
-v0 carry through its prefix network. A second generate network starts
-every element with a carry of one, and each element picks one of the two
-carries by its v0 bit (``LATE_CARRY`` in ``kok_lane_adder``). The small
-build's lane was not run again after this change, and its row above still
-holds the old adder, where the fragment path had 78 ps to spare.
-
-The large build's line buffer (``make synth BUILD=large SYNTH_TOP=kok_lbuf``)
-was stopped by hand after 56 minutes, 49 of them in technology mapping,
-before it finished, so its MSHR and tag CAMs are not timed.
-The small build's issue, load-store, line buffer and cross-lane units, the
-large build's cross-lane unit, and the sequencer, rename and reorder buffer
-of both builds were not synthesized on the current RTL. The figures of an
-earlier RTL follow.
-
-Earlier RTL
-~~~~~~~~~~~
-
-The small build was measured with ``make synth BUILD=small``, on the RTL as
-it stood before the last integration fixes (the line buffer's zeroing gate,
-the issue unit's busy hold after a load and the reorder buffer's squash
-shadow), which were not synthesized again. It has
-543,017 cells and 71,600 um2 of cell area, and it meets setup at the slow
-corner with a worst slack of 77 ps and no failing endpoint. The worst path
-of each unit is listed below, with slack in picoseconds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 10 62
-
-   * - Unit
-     - Cells
-     - Slack
-     - Worst path
+     - Worst slack (ps)
+     - Synthesis time
+     - Peak memory
    * - ``kok_sequencer``
-     - 4,515
-     - 669
-     - ``u_dispatch_queue.entries`` to ``u_splitter.hold``
+     - 6,443
+     - 829
+     - 488.7
+     - 1 min 14 s
+     - 0.2 GB
    * - ``kok_rename``
-     - 12,578
-     - 1,037
-     - ``u_rob`` ``head_seq`` to ``u_rename`` ``draining``
+     - 14,206
+     - 1,727
+     - 858.0
+     - 1 min 21 s
+     - 0.2 GB
    * - ``kok_rob``
-     - 23,419
-     - 1,130
-     - an unnamed ``u_rob`` flop to ``u_scalar_ram.rd_data``
+     - 21,229
+     - 2,852
+     - 1149.1
+     - 24 s
+     - 0.3 GB
    * - ``kok_issue``
-     - 36,993
-     - 447
-     - ``u_vlsu`` ``u_agen.g_line_va`` to ``u_mem_queue.tail``
+     - 112,178
+     - 13,816
+     - 270.7
+     - 9 min 0 s
+     - 1.2 GB
    * - ``kok_lane`` (two)
-     - 146,899
-     - 77
-     - ``u_vlsu`` through ``u_issue`` to a lane's ``g_bank[2].u_bank.rd1_data``
+     - not finished
+     -
+     -
+     -
+     -
    * - ``kok_xlu``
-     - 1,446
-     - 1,551
-     - lane ``rd_bank_q`` to ``done_scalar``
+     - not finished
+     -
+     -
+     -
+     -
    * - ``kok_vlsu``
-     - 183,311
-     - 256
-     - an unnamed ``u_rob`` flop to ``u_stq.f_last``
+     - 189,044
+     - 23,730
+     - 154.3
+     - 16 min 15 s
+     - 2.6 GB
    * - ``kok_lbuf``
-     - 125,935
-     - 794
-     - ``inval_line`` port to ``u_lines.u_data.mem``
-   * - top level
-     - 7,921
-     - 785
-     - ``u_vlsu`` ``u_stq.retire_ptr`` to ``status_busy``
+     - 130,230
+     - 18,917
+     - 700.2
+     - 4 min 17 s
+     - 0.9 GB
+   * - ``kok_vpu`` top level
+     - 18,895
+     - 2,533
+     - 126.8
+     - 31 s
+     - 0.2 GB
 
-These figures were measured before the RAM wrappers mapped to macros. More
-than half of the flops in ``kok_vlsu`` and ``kok_lbuf`` were RAM wrapper
-arrays then, and the small build's load-queue slots now sit in macros. Note
-that the worst lane path crosses three units before it
-reaches a register bank, and it has no wire delay yet. ``check_setup`` reports ``axi_bready`` and
-``axi_rready`` as unconstrained, because they depend only on ``rst``.
+Without the lanes and the cross-lane unit, the block has 492,225 cells,
+64,404 um2 of cell and macro area and 63,959 flops. The slack is that of
+the paths captured in the part, timed in the block. The top level also holds the paths to the output ports. The worst path of
+the block has 126.8 ps of slack, from ``u_vlsu/u_stq.tail[0]`` to the
+``status_busy`` port, and no timed path fails. Paths into and out of the
+missing parts are not timed.
 
-The lane was also synthesized alone with
-``make synth BUILD=small SYNTH_TOP=kok_lane``, on the lane RTL before its
-datapath rewrite (code of 2026-12-20). It has 74,079 cells, 8,790 um2 of
-cell area and 7,209 flops. With the block's port constraints on every lane
-port it meets setup with 555 ps to spare, from ``cmd.net_cmd`` to a bank read
-register. This slack is not comparable with the block's, whose worst lane
-path starts in two other units.
+The lane and the cross-lane unit were first run under a limit of 6 GB.
+Both stopped in Yosys's coarse optimization when they reached it, after
+6 minutes (lane) and 2 minutes (cross-lane unit), with Yosys's
+multiplexer-tree and constant-folding loop past its 340th pass. Their
+runs under the 12 GB limit were not reached. Mapping is the other long
+step: ABC took about 6 minutes on the 157,000 gates of the small issue unit
+and about 10 minutes on the 157,000 gates of the small load-store unit.
 
-The load-store unit of the small build was synthesized alone with
-``make synth BUILD=small SYNTH_TOP=kok_vlsu`` once its load-queue slots had
-moved to twelve ``fakeregfile_32x46`` macros. It has 99,411 cells and
-14,100 um2 of area with the macros, against 183,311 cells in the block run
-above, and meets setup with 269 ps to spare, from ``ctrl.squash`` to
-``mem_uop.ready``.
+The large build's lane, issue unit, load-store unit and line buffer are two
+to four times the size of the small build's, and ``make synth BUILD=large``
+was not run with this flow, so the large build has no figures. Its
+load-store unit also stops at the memory check (see RAM arrays). Mapping
+each unit with its submodules kept apart (the flow's
+``SYNTH_HIERARCHICAL``) would give ABC smaller problems. It has not been
+tried.
 
 Hold, the fast corner and post-layout timing are not checked by
 ``make synth``.
