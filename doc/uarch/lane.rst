@@ -361,6 +361,8 @@ ALU
      - a where ``select`` is set, else b
    * - ``OP_MV``, ``OP_MV_S_X``
      - a
+   * - ``OP_MVNR``
+     - b
 
 ``vid`` is formed in the pipe from the element index, so ``OP_ID`` returns
 zero here.
@@ -371,7 +373,8 @@ Fixed-point unit
 The fixed-point unit is the datapath of the second integer pipe, so it also
 executes the simple ops that either pipe can take: ``OP_ADD``, ``OP_SUB``,
 ``OP_RSUB``, ``OP_AND``, ``OP_OR``, ``OP_XOR``, the three shifts, min and
-max, ``OP_MERGE`` and ``OP_MV``, with the same results as the ALU. The
+max, ``OP_MERGE``, ``OP_MV`` and ``OP_MVNR``, with the same results as the
+ALU. The
 fixed-point ops are ``OP_SADDU``, ``OP_SADD``, ``OP_SSUBU``, ``OP_SSUB``,
 ``OP_AADDU``, ``OP_AADD``, ``OP_ASUBU``, ``OP_ASUB``, ``OP_SSRL``,
 ``OP_SSRA``, ``OP_NCLIPU`` and ``OP_NCLIP``, in every ``vxrm`` mode.

@@ -107,7 +107,10 @@ unit-stride micro-ops. ``src_eew`` is the index EEW of an indexed access and
 the data EEW of any other. Whole-register accesses and moves use ``sew`` = EEW,
 ``lmul`` = register count and ``vl`` = evl = registers x VLEN / EEW, with
 ``fields`` zero because their nf counts registers. They are legal with vill
-set, and a whole-register move then runs at EEW 8. A vtype that RVV would
+set, and a whole-register move then runs at EEW 8. A move goes to either
+integer pipe (``UNIT_INT``) unmasked, with vs2+k in ``src2``. Because its
+``vl`` is evl, every element is body and the old destination is not read.
+A vtype that RVV would
 have replaced by vill (vill set, reserved, or SEW above LMUL x 64) is carried
 with ``vta`` and ``vma`` clear, which only whole-register accesses and moves
 can show. Mask loads and stores use EEW 8 and ``vl`` = ceil(vl / 8).
@@ -331,8 +334,9 @@ saw allocated to earlier instructions and from the rules above.
        bounds, ``vl``, group and index register of each micro-op against the
        rule above, computed independently in the testbench
    * - whole_mask_fault_first
-     - vl8re64.v, vs8r.v and vmv8r.v with vill set, vlm.v and vsm.v at vl 17,
-       vle64ff.v
+     - vl8re64.v, vs8r.v and vmv8r.v with vill set, vmv2r.v at SEW 64 and
+       vmv4r.v onto itself (unit, ``vl``, ``sew`` and registers of every
+       move micro-op), vlm.v and vsm.v at vl 17, vle64ff.v
    * - permute_groups
      - vrgather.vv and vcompress.vm at LMUL 4, vrgatherei16.vv at SEW 8, LMUL 2
    * - arith_decode

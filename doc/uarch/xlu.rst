@@ -4,9 +4,9 @@ Cross-lane unit
 The cross-lane unit (``kok_xlu``) sits on the operand network between the bank
 reads of every lane and the function units. It executes the micro-ops of the
 cross-lane queue (permutations, reductions, mask prefix and population ops,
-``vmv.x.s`` and the whole-register moves) in five engines, sends the v0 bits of
-a masked integer micro-op to every lane, and packs the mask results of
-compares and carry-outs.
+and ``vmv.x.s``) in four engines, sends the v0 bits of a masked integer
+micro-op to every lane, and packs the mask results of compares and
+carry-outs.
 
 Operand network stream
 ----------------------
@@ -40,8 +40,7 @@ every beat from a register, two cycles after the read.
 The register list has fixed slots, and each engine uses some of them:
 v0, the two index registers, vs2, the running register (beat 0 only), the old
 destination, and the eight registers of the source group. ``vmv.x.s`` reads
-beat 0 of vs2 only, and a whole-register move reads both beats of vs2. The
-next head is selected only after the last beat of the previous one has been
+beat 0 of vs2 only. The next head is selected only after the last beat of the previous one has been
 reserved.
 
 The engines merge into the old destination, also where ``vl`` covers the
@@ -118,17 +117,6 @@ The move engine sign-extends the element from SEW to 64 bits. ``vcpop.m`` and
 register, the mask engine first because its result has no ready, and a
 waiting move result goes in the next cycle. The reorder buffer stores the
 scalar with its entry, so a stalled response port never loses it.
-
-Whole-register moves
---------------------
-
-``vmv1r.v`` to ``vmv8r.v`` run as one micro-op per register in the copy engine,
-which captures both beats of vs2 and returns them as the result. We use the
-cross-lane copy rather than the ALU because it needs no new datapath or
-decode in the lane pipes, only two registers of DLEN bits. It costs about ten
-cycles per register, so ``vmv8r.v`` takes about 80 cycles. The sequencer
-treats the moves as free of vtype, so they are legal with vill set and use
-evl.
 
 Mask fragment
 -------------
@@ -473,9 +461,6 @@ Limitations
   have passed on both builds. Only ``vmv.x.s`` runs at the top level through
   the stream today. The stream and write path are covered by ``unit-exec``
   for ``vmv.x.s`` only.
-* The copy engine holds one micro-op at a time, and every engine returns one
-  result at a time, so whole-register moves and short micro-ops run at about
-  one register per ten cycles.
 * Slides stream the whole source group, although at most two source
   registers can reach one destination register. A network that skips the
   others would cut an LMUL 8 slide from 19 to 7 beats.

@@ -345,15 +345,14 @@ package kok_exec_pkg;
   // CROSS-LANE STREAM
   // Engines of the cross-lane unit. Each takes one micro-op at a time and
   // receives its registers as a stream of beats over the operand network.
-  typedef enum logic [2:0] {
-    XLU_PERM   = 3'd0,
-    XLU_REDUCE = 3'd1,
-    XLU_MASK   = 3'd2,
-    XLU_MOVE   = 3'd3,  // vmv.x.s
-    XLU_COPY   = 3'd4   // whole-register move
+  typedef enum logic [1:0] {
+    XLU_PERM   = 2'd0,
+    XLU_REDUCE = 2'd1,
+    XLU_MASK   = 2'd2,
+    XLU_MOVE   = 2'd3   // vmv.x.s
   } xlu_engine_e;
 
-  localparam int unsigned XLU_ENGINES = 5;
+  localparam int unsigned XLU_ENGINES = 4;
   localparam int unsigned OFF_NET_WRITE = 2;  // result beat 0, beat 1 follows
   localparam int unsigned NET_WAKE = 1;  // grant to readiness, in cycles
 
@@ -364,7 +363,6 @@ package kok_exec_pkg;
       return XLU_REDUCE;
       OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA: return XLU_MASK;
       OP_MV_X_S: return XLU_MOVE;
-      OP_MVNR: return XLU_COPY;
       default: return XLU_PERM;
     endcase
   endfunction

@@ -248,6 +248,7 @@ module kok_lane_alu
         end
       end
       OP_MV, OP_MV_S_X: result = a;
+      OP_MVNR: result = b;
       default: result = '0;
     endcase
   end

@@ -55,18 +55,18 @@ module kok_lane_check
   assert property (@(posedge clk) disable iff (rst)
       pipe_cmd[PIPE_ALU].valid |-> pipe_cmd[PIPE_ALU].op inside {OP_ADD, OP_SUB, OP_RSUB, OP_AND,
           OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV,
-          OP_ADC, OP_SBC, OP_ID, OP_MV_S_X, OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR, OP_MNOR,
-          OP_MORN, OP_MXNOR, OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE, OP_MSGTU,
-          OP_MSGT, OP_MADC, OP_MSBC, OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4, OP_SEXT8,
-          OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W, OP_WSUB_W,
-          OP_NSRL, OP_NSRA});
+          OP_MVNR, OP_ADC, OP_SBC, OP_ID, OP_MV_S_X, OP_MAND, OP_MNAND, OP_MANDN, OP_MXOR, OP_MOR,
+          OP_MNOR, OP_MORN, OP_MXNOR, OP_MSEQ, OP_MSNE, OP_MSLTU, OP_MSLT, OP_MSLEU, OP_MSLE,
+          OP_MSGTU, OP_MSGT, OP_MADC, OP_MSBC, OP_ZEXT2, OP_ZEXT4, OP_ZEXT8, OP_SEXT2, OP_SEXT4,
+          OP_SEXT8, OP_WADDU, OP_WADD, OP_WSUBU, OP_WSUB, OP_WADDU_W, OP_WADD_W, OP_WSUBU_W,
+          OP_WSUB_W, OP_NSRL, OP_NSRA});
 
   a_fxp_op :
   assert property (@(posedge clk) disable iff (rst)
       pipe_cmd[PIPE_FXP].valid |-> pipe_cmd[PIPE_FXP].op inside {OP_ADD, OP_SUB, OP_RSUB, OP_AND,
           OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA, OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV,
-          OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL,
-          OP_SSRA, OP_NCLIPU, OP_NCLIP});
+          OP_MVNR, OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB,
+          OP_SSRL, OP_SSRA, OP_NCLIPU, OP_NCLIP});
 
   a_mac_op :
   assert property (@(posedge clk) disable iff (rst)

@@ -348,6 +348,7 @@ module kok_lane_fxp
         end
       end
       OP_MV: value_x = a;
+      OP_MVNR: value_x = b;
       default: value_x = sum;
     endcase
     if (average) increment_x = average_round;

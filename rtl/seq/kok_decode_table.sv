@@ -185,7 +185,6 @@ module kok_decode_table
         6'b100111: begin
           if (form == FORM_VI) begin
             {cls.op, forms} = {OP_MVNR, FORM_VI};
-            cls.unit = UNIT_XLU;
             cls.shape = SHAPE_WHOLE;
             cls.vm_one = 1'b1;
             cls.vtype_free = 1'b1;

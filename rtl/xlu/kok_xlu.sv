@@ -213,47 +213,6 @@ module kok_xlu
       .done_scalar (mask_done_scalar)
   );
 
-  // WHOLE-REGISTER COPY
-  // vmv<nr>r.v copies one register per micro-op through the network. It
-  // holds one micro-op at a time.
-  logic copy_active;
-  logic copy_count;
-  logic copy_full;
-  logic copy_out_beat;
-  logic [DLEN-1:0] copy_data[BEATS];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      copy_active <= 1'b0;
-      copy_count <= 1'b0;
-      copy_full <= 1'b0;
-      copy_out_beat <= 1'b0;
-    end else begin
-      if (engine_cmd[XLU_COPY]) begin
-        copy_active <= 1'b1;
-        copy_count <= 1'b0;
-      end
-      if (engine_in[XLU_COPY]) begin
-        copy_count <= 1'b1;
-        if (copy_count) copy_full <= 1'b1;
-      end
-      if (engine_out_valid[XLU_COPY] && engine_out_ready[XLU_COPY]) begin
-        copy_out_beat <= !copy_out_beat;
-        if (copy_out_beat) begin
-          copy_full <= 1'b0;
-          copy_active <= 1'b0;
-        end
-      end
-    end
-    if (engine_in[XLU_COPY]) copy_data[copy_count] <= beat_data;
-  end
-
-  assign engine_cmd_ready[XLU_COPY] = !rst && !copy_active;
-  assign engine_in_ready[XLU_COPY] = copy_active && !copy_full;
-  assign engine_out_valid[XLU_COPY] = copy_full;
-  assign engine_out_beat[XLU_COPY] = copy_out_beat;
-  assign engine_out_data[XLU_COPY] = copy_data[copy_out_beat];
-
   // SCALAR MOVE
   // vmv.x.s reads beat 0 of vs2, which holds element 0 in lane 0.
   logic move_pending;

@@ -559,7 +559,7 @@ package seq_ref_pkg;
   function automatic unit_e arith_unit(op_e op);
     case (op)
       OP_ADD, OP_SUB, OP_RSUB, OP_AND, OP_OR, OP_XOR, OP_SLL, OP_SRL, OP_SRA,
-      OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV:
+      OP_MINU, OP_MIN, OP_MAXU, OP_MAX, OP_MERGE, OP_MV, OP_MVNR:
       return UNIT_INT;
       OP_SADDU, OP_SADD, OP_SSUBU, OP_SSUB, OP_AADDU, OP_AADD, OP_ASUBU, OP_ASUB, OP_SSRL, OP_SSRA,
       OP_NCLIPU, OP_NCLIP:
@@ -568,7 +568,7 @@ package seq_ref_pkg;
       OP_WMULU, OP_WMULSU, OP_WMUL, OP_WMACCU, OP_WMACC, OP_WMACCSU, OP_WMACCUS:
       return UNIT_MUL;
       OP_DIVU, OP_DIV, OP_REMU, OP_REM: return UNIT_DIV;
-      OP_MV_X_S, OP_MVNR: return UNIT_XLU;
+      OP_MV_X_S: return UNIT_XLU;
       default: return (permutation(op) || reduction(op) || mask_unit(op)) ? UNIT_XLU : UNIT_ALU;
     endcase
   endfunction

@@ -541,6 +541,34 @@ module tb_seq_rename;
     check(uop_of(insn + 1, 7).uop.src3 == 5'd23, "vs8r last micro-op does not store v23");
     check(uop_of(insn + 2, 7).uop.dst == 5'd31 && uop_of(insn + 2, 7).uop.src2 == 5'd23,
           "vmv8r last micro-op does not copy v23 to v31");
+    for (int k = 0; k < 8; k++) begin
+      ruop_t r = uop_of(insn + 2, k);
+      check(r.uop.unit == UNIT_INT && !r.uop.mask_valid && !r.uop.src1_valid && !r.uop.old_valid
+            && r.uop.vl == VL_W'(8 * VLENB) && r.uop.sew == SEW_8, $sformatf(
+            "vmv8r with vill micro-op %0d: unit %0d, vl %0d, sew %0d", k, r.uop.unit, r.uop.vl,
+            r.uop.sew));
+    end
+
+    // vmv2r.v at SEW 64 with vl = 5, and vmv4r.v onto itself
+    insn = dispatched;
+    dispatch(opv(6'h27, 1'b1, 5'd6, 5'd1, 3'b011, 5'd4), E64M4, 5);
+    dispatch(opv(6'h27, 1'b1, 5'd8, 5'd3, 3'b011, 5'd8), E64M4, 5);
+    settle();
+    check(uops_of(insn) == 2 && uops_of(insn + 1) == 4, $sformatf(
+          "vmv2r and vmv4r: %0d and %0d micro-ops", uops_of(insn), uops_of(insn + 1)));
+    for (int k = 0; k < 2; k++) begin
+      ruop_t r = uop_of(insn, k);
+      check(r.uop.unit == UNIT_INT && r.uop.sew == SEW_64 && r.uop.vl == VL_W'(VLENB / 4)
+            && r.uop.dst == 5'(4 + k) && r.uop.src2 == 5'(6 + k) && !r.uop.illegal, $sformatf(
+            "vmv2r micro-op %0d: unit %0d, vl %0d, v%0d from v%0d", k, r.uop.unit, r.uop.vl,
+            r.uop.dst, r.uop.src2));
+    end
+    for (int k = 0; k < 4; k++) begin
+      ruop_t r = uop_of(insn + 1, k);
+      check(r.uop.unit == UNIT_INT && r.uop.dst == 5'(8 + k) && r.uop.src2 == 5'(8 + k)
+            && !r.uop.illegal, $sformatf("vmv4r onto itself micro-op %0d: v%0d from v%0d", k,
+            r.uop.dst, r.uop.src2));
+    end
 
     // vlm.v and vsm.v with vl = 17
     insn = dispatched;
