@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the last two tables. Rows 50 to 52 were found by working cases through the narrowing design while it was built, not by an outside reviewer. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the last two tables. Rows 50 to 52 were found by working cases through the narrowing design while it was built, and row 53 by a top-level rate test, not by an outside reviewer. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -312,3 +312,8 @@ These cases were found while the units were built, by their own tests, assertion
      - Data corruption
      - Each pipe forms the activity of the destination elements of its own result bytes and reports saturation against that.
      - ``unit-exec`` checks vxsat of every narrowing clip, top-level ``vxsat_read`` and ``fixed_point``
+   * - 53
+     - ``vmv8r.v`` copied one register at a time through a cross-lane engine and took 103 cycles from its first issue to its last register write, against 13 for an LMUL=8 ``vadd.vv``.
+     - Performance
+     - Whole-register moves run as lane-local copies in either integer pipe, one micro-op per register, reading vs2+k and writing vd+k unmasked with ``vl`` = evl. Each micro-op reads the map of vs2+k before it renames vd+k, so a move onto itself copies the old registers.
+     - Top-level ``whole_move_rate`` (its figure on both builds and every register count, SEW, LMUL and legal overlap) and ``whole_move_vill``, ``unit-seq`` test whole_mask_fault_first

@@ -1130,6 +1130,20 @@ void Harness::close_region() {
            std::to_string(exec_limit->second));
   }
 
+  if (executed) region_exec_cycles_[mark] = exec_cycles;
+  auto exec_other = options_.mark_max_exec_of.find(mark);
+  if (exec_other != options_.mark_max_exec_of.end()) {
+    auto measured = region_exec_cycles_.find(exec_other->second);
+    std::string other_name = "region " + std::to_string(exec_other->second);
+    if (!executed)
+      fail(name + " has no issue followed by a register write, or the build has no backdoor");
+    else if (measured == region_exec_cycles_.end())
+      fail(name + " is compared with " + other_name + ", whose issue to last write was not measured before it");
+    else if (exec_cycles > measured->second)
+      fail(name + " took " + std::to_string(exec_cycles) + " cycles from the first issue to the last register write, more than the " +
+           std::to_string(measured->second) + " of " + other_name);
+  }
+
   auto limit = options_.mark_max_cycles.find(mark);
   if (limit != options_.mark_max_cycles.end() && cycles > limit->second)
     fail(name + " took " + std::to_string(cycles) + " cycles, target " + std::to_string(limit->second));
@@ -1277,6 +1291,7 @@ int Harness::run() {
     for (auto& m : options_.mark_max_cycles) targeted.push_back(m.first);
     for (auto& m : options_.mark_max_exec) targeted.push_back(m.first);
     for (auto& m : options_.mark_max_of) targeted.push_back(m.first);
+    for (auto& m : options_.mark_max_exec_of) targeted.push_back(m.first);
     for (auto& m : options_.mark_min_read) targeted.push_back(m.first);
     for (auto& m : options_.mark_gather) targeted.push_back(m.first);
     for (auto& m : options_.mark_hit_rate) targeted.push_back(m.first);

@@ -45,6 +45,7 @@ struct Options {
   std::map<unsigned, uint64_t> mark_max_cycles;
   std::map<unsigned, uint64_t> mark_max_exec;  // first issue to last register write
   std::map<unsigned, unsigned> mark_max_of;  // no slower than that region
+  std::map<unsigned, unsigned> mark_max_exec_of;  // issue to last write no longer than that region's
   std::map<unsigned, double> mark_min_read;  // fraction of R beats per cycle
   // Memory figures of regions, reported against their target without failing
   std::map<unsigned, std::pair<double, double>> mark_gather;  // indexed elements per cycle, large and small
@@ -244,6 +245,7 @@ class Harness {
   uint64_t region_load_bytes_ = 0;  // bytes the region's vector loads need
   AxiCounts region_axi_;
   std::map<unsigned, uint64_t> region_cycles_;
+  std::map<unsigned, uint64_t> region_exec_cycles_;
   uint64_t region_indexed_elements_ = 0;
   std::set<uint64_t> region_lines_;  // physical lines of the range named at the mark
   uint64_t region_range_hits_ = 0;

@@ -12,7 +12,7 @@ void usage() {
   std::printf(
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
-      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-exec N:C] [--mark-max-of N:M]\n"
+      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-exec N:C] [--mark-max-of N:M]\n               [--mark-max-exec-of N:M]\n"
       "               [--mark-min-read N:F] [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n               [--mark-memory N]"
       " [--resp-stall P:N] [--scalar-wait]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
@@ -122,7 +122,7 @@ int main(int argc, char** argv) {
         ok = *end == 0 && options.mem_size > 0;
       }
     } else if (name == "--mark-max-cycles" || name == "--mark-max-exec" || name == "--mark-max-of" ||
-               name == "--mark-min-read") {
+               name == "--mark-max-exec-of" || name == "--mark-min-read") {
       unsigned region = 0;
       std::string limit;
       ok = region_limit(value, region, limit);
@@ -135,6 +135,9 @@ int main(int argc, char** argv) {
       } else if (ok && name == "--mark-max-of") {
         ok = number(limit.c_str(), n) && n > 0;
         options.mark_max_of[region] = unsigned(n);
+      } else if (ok && name == "--mark-max-exec-of") {
+        ok = number(limit.c_str(), n) && n > 0 && n < 2048;
+        options.mark_max_exec_of[region] = unsigned(n);
       } else if (ok) {
         double share = 0;
         ok = probability(limit.c_str(), share);
