@@ -244,6 +244,8 @@ ready() {
   esac
 }
 
+# Each job runs in its own subshell, so the children's times that it prints
+# at the end are the processor time of that job alone.
 start_job() {
   case $1 in
     harness) run_harness ;;
@@ -251,6 +253,22 @@ start_job() {
     unit:*) run_unit "${1#unit:}" ;;
     test:*) run_program_test "${1#test:}" ;;
   esac
+  local file=$result_dir/${1//[:\/]/-}.cpu
+  times >"$file"
+  cpu_seconds "$1" "$file"
+}
+
+# The builtin writes to a file because in a pipe or a command substitution it
+# would run in a new subshell, whose children's times start at zero.
+cpu_seconds() {
+  local label=$1 file=$2 user system
+  read -r user system < <(tail -n 1 "$file")
+  if [[ $label == test:* ]]; then
+    label="${names[${label#test:}]}${options[${label#test:}]:+ ${options[${label#test:}]}}"
+  fi
+  awk -v u="$user" -v s="$system" -v l="$label" 'function sec(t, m) {
+      m = t; sub(/m.*/, "", m); sub(/^[0-9]+m/, "", t); sub(/s$/, "", t); return 60 * m + t }
+    BEGIN { printf "%.1f %s\n", sec(u) + sec(s), l }' >"$file"
 }
 
 # SCHEDULER
@@ -324,6 +342,8 @@ for name in $TESTS; do
 done
 
 # SUMMARY
+# Processor seconds of every job, longest first.
+cat "$result_dir"/*.cpu 2>/dev/null | sort -rn >"$log_dir/cpu.txt"
 if ((passed + failed + known == 0)); then
   echo "ERROR  no test ran"
   failed=1
