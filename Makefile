@@ -12,7 +12,7 @@ DESIGN_LIST := rtl/$(BUILD).f
 CHECK_LIST := rtl/checks.f
 
 .DEFAULT_GOAL := lint
-.PHONY: lint lint-verilator lint-slang elab test mutants
+.PHONY: lint lint-verilator lint-slang elab test soak mutants
 
 # FRAGMENTS
 # Unit testbenches, the kok_sim harness and the test programs bring their
@@ -59,6 +59,13 @@ test:
 	+@BUILD='$(BUILD)' SEED='$(SEED)' TESTS='$(TESTS)' UNITS='$(UNITS)' MAKE='$(MAKE)' \
 	  scripts/run_tests.sh
 
+# SOAK
+# Before a release: the runs of dv/tests/soak.list, and the unit testbenches
+# at their full lengths (SOAK set).
+soak:
+	+@BUILD='$(BUILD)' SEED='$(SEED)' TESTS='$(TESTS)' UNITS='$(UNITS)' MAKE='$(MAKE)' \
+	  TEST_LIST=dv/tests/soak.list SOAK=1 scripts/run_tests.sh
+
 # MUTANTS
 mutants:
 	+@MAKE='$(MAKE)' python3 dv/mutants/run.py --build $(BUILD) --seed $(SEED)
@@ -66,7 +73,8 @@ mutants:
 # COVERAGE
 # Line, branch and cover-point coverage of every unit testbench and
 # top-level test of one build, on a copy of the repository whose builds stay
-# apart from the test builds. It runs outside CI.
+# apart from the test builds. Its test verdict is that of make test, so CI
+# runs it in place of make test on the small build.
 .PHONY: coverage
 coverage:
 	+@BUILD='$(BUILD)' SEED='$(SEED)' MAKE='$(MAKE)' scripts/coverage.sh

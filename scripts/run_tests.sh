@@ -4,6 +4,9 @@ set -uo pipefail
 : "${BUILD:?}" "${SEED:?}" "${MAKE:=make}"
 TESTS=${TESTS:-}
 UNITS=${UNITS:-}
+# The soak target runs the release list and the testbenches at full length.
+TEST_LIST=${TEST_LIST:-dv/tests/tests.list}
+SOAK=${SOAK:-}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-2700}
 # One job per core, and no more than one per 2 GB of available memory,
@@ -18,7 +21,7 @@ fi
 build_dir=build/$BUILD
 log_dir=$build_dir/logs
 result_dir=$log_dir/results
-test_list=dv/tests/tests.list
+test_list=$TEST_LIST
 known_list=dv/tests/known_failing.list
 rm -rf "$result_dir"
 mkdir -p "$log_dir" "$result_dir"
@@ -99,7 +102,7 @@ record() {
 run_unit() {
   local name=unit-$1 log=$log_dir/unit-$1.log start=$SECONDS
   timeout -k 10 "$BUILD_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory "$name" \
-    BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1
+    BUILD="$BUILD" SEED="$SEED" SOAK="$SOAK" >"$log" 2>&1
   local status=$? line unit_pass unit_fail note
   local seconds=$((SECONDS - start))
   line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)

@@ -17,5 +17,9 @@ $(EXEC_TB_DIR)/Vkok_exec_tb: $(EXEC_TB_DEPS)
 
 unit-exec-build: $(EXEC_TB_DIR)/Vkok_exec_tb
 
+# CI runs a third of the random instructions, make soak all of them.
+EXEC_TB_INSTRUCTIONS := $(if $(SOAK),12000,4000)
+
 unit-exec: unit-exec-build
-	$(EXEC_TB_DIR)/Vkok_exec_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+	$(EXEC_TB_DIR)/Vkok_exec_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+	  +instructions=$(EXEC_TB_INSTRUCTIONS)
