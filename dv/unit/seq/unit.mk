@@ -44,7 +44,11 @@ unit-seq-$(1): $(SEQ_DIR)/$(1)/V$(SEQ_TOP_$(1))
 endef
 $(foreach bench,$(SEQ_BENCHES),$(eval $(call seq_bench,$(bench))))
 
-unit-seq-build: $(foreach bench,$(SEQ_BENCHES),$(SEQ_DIR)/$(bench)/V$(SEQ_TOP_$(bench)))
+# A mutant run stops at the first bench that fails, so it builds the first
+# bench here and each later one only when it reaches it.
+SEQ_BUILD_BENCHES := $(if $(UNIT_STOP_AT_FAILURE),$(firstword $(SEQ_BENCHES)),$(SEQ_BENCHES))
+
+unit-seq-build: $(foreach bench,$(SEQ_BUILD_BENCHES),$(SEQ_DIR)/$(bench)/V$(SEQ_TOP_$(bench)))
 
 # The benches run side by side and every one of them runs, unless
 # UNIT_STOP_AT_FAILURE is set (as the mutant runner does), which runs them in
