@@ -25,11 +25,12 @@ export KOK_COVERAGE_DIR=$data
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-5400}
 export COVERAGE_VERILATOR_FLAGS="--coverage-line --coverage-user $helper"
 export COVERAGE_SIM_FLAGS="--coverage-line --coverage-user $helper $work/dv/coverage/kok_cover.sv"
+# The test verdict of this run stands for make test of the build, so CI
+# runs the small build's tests once, instrumented.
 echo "coverage: make test BUILD=$BUILD SEED=$SEED in $work"
 (cd "$work" && TEST_JOBS=$TEST_JOBS "$MAKE" --no-print-directory test BUILD="$BUILD" SEED="$SEED") \
-  >"$out/test.log" 2>&1
-test_status=$?
-grep -E '^(FAIL|ERROR|KNOWN|known failing|[0-9]+ (passed|known))' "$out/test.log"
+  2>&1 | tee "$out/test.log"
+test_status=${PIPESTATUS[0]}
 
 # MERGE AND REPORT
 shopt -s nullglob
@@ -43,6 +44,7 @@ verilator_coverage --write "$out/merged.dat" "${files[@]}" >/dev/null || exit 1
 verilator_coverage --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
 python3 "$root/scripts/coverage_report.py" --data "$out/merged.dat" \
   --exclusions "$root/dv/coverage/exclusions.list" --cover-points "$root/dv/coverage/cover_points.list" \
+  --known-missed "$root/dv/coverage/known_missed.list" \
   | tee "$out/summary.txt"
 report_status=${PIPESTATUS[0]}
 echo "coverage: annotated sources in $out/annotated"

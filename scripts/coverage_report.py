@@ -47,6 +47,7 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--known-missed", help="cover points known to be missed, each with its reason")
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -86,6 +87,13 @@ def main():
 
     # COVER POINTS
     listed = read_list(args.cover_points)
+    known = dict(read_list(args.known_missed)) if args.known_missed else {}
+    for name, reason in known.items():
+        if not reason:
+            problems.append(f"known missed cover point {name} has no reason")
+        if name not in {listed_name for listed_name, _ in listed}:
+            problems.append(f"known missed cover point {name} is not in the list")
+    known_lines = []
     hits = defaultdict(int)
     for (name, _, _, kind, comment), count in points.items():
         if kind == "user":
@@ -96,12 +104,17 @@ def main():
             problems.append(f"cover point {name} is not in the coverage data")
             print(f"{name:32} {'missing':>8}")
             continue
-        print(f"{name:32} {hits[name]:8}")
-        if hits[name] == 0:
+        note = ", listed as known missed" if name in known and hits[name] > 0 else ""
+        print(f"{name:32} {hits[name]:8}{note}")
+        if hits[name] == 0 and name in known:
+            known_lines.append(f"KNOWN  cover point {name} was never hit: {known[name]}")
+        elif hits[name] == 0:
             problems.append(f"cover point {name} was never hit")
     for name in sorted(set(hits) - {name for name, _ in listed}):
         problems.append(f"cover point {name} is not in the list")
 
+    for line in known_lines:
+        print(line)
     for problem in problems:
         print(f"FAIL   {problem}")
     print(f"coverage: {'FAIL' if problems else 'PASS'}, lines {percent(line_hit, line_total):.1f}%, "
