@@ -26,22 +26,27 @@ Targets
      - a latch, an SR cell, a combinational loop, an undriven or multiply
        driven net, or a register with an initial value
    * - ``test``
-     - every unit testbench (``unit-<name>`` from ``dv/unit/*/unit.mk``),
-       then every line of ``dv/tests/tests.list`` through ``kok_sim``
+     - every unit testbench (``unit-<name>`` from ``dv/unit/*/unit.mk``)
+       at its CI length, the reference model's self-test, then every line
+       of ``dv/tests/tests.list`` through ``kok_sim``
      - any failing test that is not in ``dv/tests/known_failing.list``, a
        missing harness or program fragment, or an empty test list
+   * - ``soak``
+     - every unit testbench at its full length, then every line of
+       ``dv/tests/soak.list``
+     - the same as ``test``
+   * - ``coverage``
+     - ``make test`` with Verilator line, branch and cover-point coverage
+       on a copy of the repository, then a merged report (see Coverage)
+     - a failing test, no coverage data, lines or branches of the RTL below
+       90%, a cover point of the test plan never hit that is not listed as
+       known missed, or an exclusion without its reason
    * - ``mutants``
      - the rows of ``dv/mutants/mutants.tsv`` whose unit is named in
        ``dv/mutants/joined.list``, each on a copy of the repository
      - a surviving or timed-out mutant, a catching test that fails without
        a mutant, no joined row, more than two waivers, or a waiver without
        its reason
-   * - ``coverage``
-     - ``make test`` with Verilator line, branch and cover-point coverage
-       on a copy of the repository, then a merged report (see Coverage)
-     - a failing test, no coverage data, lines or branches of the RTL below
-       90%, a cover point of the test plan never hit, or an exclusion
-       without its reason
    * - ``formal``
      - the SymbiYosys proofs in ``dv/formal`` listed in
        ``dv/formal/run.py``, the Verilator run of each harness that has one,
@@ -69,113 +74,88 @@ stops if Verilator, slang, Yosys or SymbiYosys is missing, because these
 come with the machine image. It then runs these steps in order:
 
 - ``make -k -j N lint test elab BUILD=large``
-- ``make -k -j N lint test elab BUILD=small``
+- ``make -k -j N lint elab coverage BUILD=small``
 - ``make mutants BUILD=small`` with ``MUTANT_JOBS`` set to N
 - ``make formal BUILD=small``
 
 N is the number of cores, but at most one job per 2 GB of available memory,
-and the test runner gets the same count (``TEST_JOBS``). The two builds take
-turns, because their test programs share the ``tests`` folder. Every step
-runs even when an earlier one fails, and any failure fails the job. The
-script prints the time of each step and of all of them. ``make coverage``
-is not in CI yet (see Coverage).
+and the test runner gets the same count (``TEST_JOBS``). The small build's
+tests run once, in the instrumented models of ``make coverage``, whose
+verdict is that of ``make test``. Every step runs even when an earlier one
+fails, and any failure fails the job. The script prints the time of each
+step and of all of them. ``make soak``, ``make model``, ``make synth`` and
+the coverage of the large build run outside CI, before a release.
 
 Most of the time goes into Verilator models, so each model is built once
-per build and compiled with care:
+per step and compiled with care:
 
 - The unit testbench models are compiled at ``-O0`` (``TB_VERILATOR_FLAGS``
   in the Makefile), because their C++ builds take longer than their runs.
 - ``kok_sim`` is compiled at ``-O1``, and its construction and trace set-up
   code, about half of the C++, at ``-O0`` (``SIM_OPT`` in
-  ``dv/sim/sim.mk``). One source file of the large build took 4.8 s of
-  processor time to compile at ``-O0``, 10.0 s at ``-O1`` and 61 s at
-  ``-O2``.
+  ``dv/sim/sim.mk``). At ``-O2`` a large-build source file took six times
+  as long to compile as at ``-O1``.
 - Verilator groups the C++ of a model into one compile unit of evaluation
   code and one of set-up code per build job, so ``kok_sim`` gets one job
   per core (``SIM_JOBS``), or the test runner's job count when that is
   smaller.
-- Every Verilator build goes through ``ccache`` (``OBJCACHE``), so a mutant
-  build recompiles only the files that its change touches.
+- Every Verilator build goes through ``ccache`` (``OBJCACHE``), with paths
+  hashed relative to the repository, so a mutant build recompiles only the
+  files that its change touches.
 - ``unit-seq`` builds and runs its three testbenches side by side.
 
 CI time
 ~~~~~~~
 
-The aim for ``lint``, ``test`` and ``elab`` is ten minutes, CI stops a job
-at 120 minutes, and ``.ci/run`` must stay under 75 minutes on two cores. We
-timed it on a fresh clone with an empty home folder, so an empty ``ccache``,
-pinned with ``taskset`` to cores of an 8-core machine whose other cores ran
-other builds throughout.
+CI stops a job at 120 minutes. ``.ci/run`` must finish in under 75 minutes
+when it is pinned to two cores (``taskset -c 0,1``) in a fresh clone with an
+empty home folder, so with an empty ``ccache``, and it aims at half an hour
+on eight cores. The processor time of a step hardly depends on the other
+load of the machine, while its wall time does, so the budget is planned in
+processor time. The test runner writes the processor seconds of every job,
+longest first, to ``build/$(BUILD)/logs/cpu.txt``.
+
+The largest consumers are the Verilator builds at ``-O0`` and the
+top-level runs. On the small build, with two jobs, ``make lint test elab``
+used 41.6 processor minutes, split as follows:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 50 25 25
 
-   * - Step
-     - 2 cores, before these changes
-     - 2 cores, with them
-   * - ``lint test elab`` large
-     - stopped after 36 min, with ``kok_sim`` still compiling at ``-O2``
-     - 30 min 28 s
-   * - ``lint test elab`` small
-     - not reached
-     - 12 min 38 s
-   * - ``mutants``
-     - not reached
-     - 24 min 8 s
-   * - ``formal``
-     - not in CI
-     - 2 min 39 s
-   * - whole script
-     - not known
-     - 69 min 53 s
+   * - Jobs
+     - Processor time
+     - Share
+   * - unit testbenches, each built and run (``unit-seq`` 347 s,
+       ``unit-exec`` 297 s, ``unit-vlsu`` 225 s, ``unit-lanedp`` 119 s,
+       the other four 185 s)
+     - 1,172 s
+     - 47%
+   * - ``kok_sim`` build
+     - 326 s
+     - 13%
+   * - 145 top-level runs (longest ``segment_page`` in step mode, 33 s)
+     - 628 s
+     - 25%
+   * - test programs and their Spike logs
+     - 53 s
+     - 2%
+   * - ``lint`` and ``elab``
+     - about 320 s
+     - 13%
 
-Both runs were pinned to cores 0 and 1 (``taskset -c 0,1``). The other six
-cores ran other builds, syntheses and simulations throughout, with a load
-average between 17 and 25 and several gigabytes of swap in use, so the
-figures include some slowdown from shared memory and caches. The job count
-was 2 in both.
+These figures were measured with ``make lint test elab BUILD=small`` and
+``TEST_JOBS=2`` on the content before ``make soak`` took its share, which
+was 135 s of it (the shorter ``unit-exec`` stream saves 75 s of its run and
+the eight soak lines took 60 s). The same content under
+``make coverage BUILD=small``, which replaces ``make test`` of the small
+build in CI, used 48.7 processor minutes
+(2,921 s). Its jobs took 2,683 s, 23% more than without instrumentation
+(2,180 s), and its merge and report took the rest. The small build's CI step
+with ``lint`` and ``elab`` therefore comes to about 54 processor minutes.
 
-- Before the changes, the unit testbenches of the large build had finished
-  (``unit-exec`` in 940 s and ``unit-seq`` in 741 s), and ``kok_sim`` had
-  spent 36 minutes in its two compile units at ``-O2``. We stopped the run
-  there to free the cores.
-- With them, the large build passed 39,492 checks with 35 known failures,
-  and the small build 39,492 checks with 36 known failures. ``kok_sim``
-  built in 974 s on the large build. The mutant step killed 28 rows and
-  ended with one survivor, ``M033``, which was waived with its reason after
-  the run (see the verification document), so that step failed on it
-  alone. ``make formal`` passed all nine checks. The script used
-  7,908 s of processor time, 94% of the two cores, and at most 5.9 GB in one
-  process.
-
-The two-core run is under 75 minutes, with six minutes to spare, and it
-does not yet include ``make coverage``. The longest single jobs of the large
-build are ``unit-exec`` (897 s, of which 372 s is the run of its model at
-``-O0``) and the ``kok_sim`` build. ``lint``, ``test`` and
-``elab`` of both builds take 43 minutes on two cores, far from the ten-minute
-aim.
-
-We also started ``.ci/run`` on the other six cores (``taskset -c 2-7``),
-on a fresh clone of the same code with an empty home folder, while those
-cores ran other builds at a load average near 20. Less than 6 GB of memory
-was available, so the memory rule gave it 2 jobs rather than 6. We stopped
-it after 25 minutes, still in the large build's ``kok_sim`` build and unit
-testbench builds, with only ``unit-lanedp`` finished (382 s), so there is
-no six-core figure.
-
-The landed code adds segment accesses, extensions, the widening forms and
-27 top-level runs per build to the code timed above. It ran ``.ci/run`` once
-on a fresh clone with an empty home folder, on all 8 cores of the machine
-with nothing else running, in 27 min 14 s: ``lint test elab`` 10 min 4 s for
-the large build and 4 min 17 s for the small build, the mutants 10 min 50 s
-(28 killed, two waived) and ``make formal`` 2 min 3 s (nine checks). The
-large build passed 39,562 checks and the small build 39,561, with 11 and 12
-known failures. We did not time this code on two cores. After that run,
-the segment-store range rule of the decoder and the address generator was
-moved into one package function. That change was checked by ``make lint``
-on both builds, ``make elab BUILD=small`` and the sequencer, load-store unit
-and segment tests of both builds, not by a second whole run.
+The large build, the mutants and the proofs were not measured on this
+code, and neither was the whole script on two or on eight cores.
 
 Lint
 ----
@@ -194,9 +174,9 @@ netlist to ``build/$(BUILD)/elab/kok_vpu.il`` and fails on every net that is
 connected straight to an x constant. Don't-care values inside multiplexers
 are left alone. An ``always_comb`` block that leaves a variable unassigned on
 some path can come out of ``read_slang`` as a feedback path rather than a
-latch cell, and ``check`` then reports it as a logic loop. Concurrent assertions are skipped because ``read_slang``
-cannot lower most of them, and Verilator checks them in lint and in every
-test.
+latch cell, and ``check`` then reports it as a logic loop. Concurrent
+assertions are skipped because ``read_slang`` cannot lower most of them, and
+Verilator checks them in lint and in every test.
 
 Tests
 -----
@@ -216,21 +196,33 @@ A known failure still runs. It is reported with its reason and does not fail
 the target, and a listed test that passes is marked as such. The target
 ends with a summary line of the form ``N passed, N failed``, in which known
 failures are counted apart. ``TESTS="a unit-b"`` runs only the named tests
-and testbenches, and a name that matches neither fails the run. Each top-level run
-has a wall-clock limit of ``TEST_TIMEOUT`` seconds (900 unless set). Each
-testbench target and the ``kok_sim`` build compile a model first, so they
-have ``BUILD_TIMEOUT`` seconds (2,700 unless set). A test that reaches its
-limit fails.
+and testbenches, and a name that matches neither fails the run. Each
+top-level run has a wall-clock limit of ``TEST_TIMEOUT`` seconds (900 unless
+set). Each testbench target and the ``kok_sim`` build compile a model
+first, so they have ``BUILD_TIMEOUT`` seconds (2,700 unless set). A test
+that reaches its limit fails.
 
 The runner starts up to ``TEST_JOBS`` jobs at once. Unless it is set, that
-is the number of cores, but at most one job per 2 GB of available memory. The ``kok_sim`` build goes first, then each test program, the
-unit testbenches and the top-level runs, each as soon as its harness and
-program exist. The reference model's testbench waits for every program,
-because it replays their Spike logs. The result lines are printed in list
-order once every job has ended, each with its wall time.
+is the number of cores, but at most one job per 2 GB of available memory.
+The ``kok_sim`` build goes first, then each test program, the unit
+testbenches and the top-level runs, each as soon as its harness and program
+exist. The reference model's testbench waits for every program, because it
+replays their Spike logs. The result lines are printed in list order once
+every job has ended, each with its wall time.
 
 Logs are written to ``build/$(BUILD)/logs/``, and the last lines of a failing
 log are printed.
+
+Soak
+----
+
+``make soak`` is run before a release, on both builds and with more than one
+seed (``SEED=N``). It runs the same runner with ``TEST_LIST`` set to
+``dv/tests/soak.list`` and ``SOAK`` set, which each ``unit.mk`` turns into
+the full length of its testbench. The soak list holds the longer random
+streams and the configurations of a program that add little to a run of the
+same program in ``tests.list``. It uses the same known-failures list. The
+verification document lists what each part adds.
 
 Model checking
 --------------
@@ -338,13 +330,10 @@ state, count or pointers) and data lines, and takes half of the draw from
 each class with ``shuf`` over a byte stream made from the seed. The operator
 and its site on the line are picked from the same seed, so a draw can be
 repeated. A later draw only appends rows and skips lines already in the
-table. The first draw is 30 rows with seed 1. Two rows (``M011`` and
-``M029``) left the table when their lines were gone, and a second draw of two
-rows with seed 2 (``M031`` and ``M032``) was committed before its first run.
-A third row, ``M012``, left the table when the address generation was
-rewritten for segment accesses. A third draw of one row with seed 3
-(``M033``) was committed before its first run and brings the table to 30
-rows.
+table. The first draw was 30 rows with seed 1. Three rows (``M011``,
+``M012`` and ``M029``) left the table because the rewrite of their units
+removed their lines, and draws with seed 2 (``M031``, ``M032``) and seed 3
+(``M033``) replaced them, each committed before its first run.
 
 .. list-table::
    :header-rows: 1
@@ -381,7 +370,7 @@ runs once without a mutant in a copy, and it must pass. Its model build
 there also fills ``ccache`` for the mutant builds. Each mutant is then
 written into a copy, checked with ``slang``, built, run and taken out again.
 Rows of the slowest tests start first, and each job takes the next row when
-it is free.
+it is free. The testbenches run at their CI length, as in ``make test``.
 
 A unit testbench target ``unit-<name>`` has a companion ``unit-<name>-build``
 that only builds its models, so the build and the run of a mutant are
@@ -394,11 +383,13 @@ limited apart:
   failing check or the testbench's cycle watchdog kills the mutant. A run
   past the limit is a ``timeout``.
 
-``timeout``, ``build-timeout`` and ``survived`` fail the target. The mutant
-runs set ``UNIT_STOP_AT_FAILURE``, so ``unit-seq`` runs its decoder,
-sequencer and rename testbenches in that order and stops at the first that
-fails, rather than running all three. A row whose line can no longer be
-found is reported as ``line-gone``.
+The mutant runs set ``UNIT_STOP_AT_FAILURE``. ``unit-seq`` then runs its
+decoder, sequencer and rename testbenches in that order and stops at the
+first that fails, and ``unit-seq-build`` builds only the decoder
+testbench, so a later testbench is built only when the run reaches it.
+
+``timeout``, ``build-timeout`` and ``survived`` fail the target. A row whose
+line can no longer be found is reported as ``line-gone``.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
@@ -411,9 +402,11 @@ Coverage
 ``make coverage`` copies the working tree to ``build/$(BUILD)/coverage/repo``
 and runs ``make test`` there with ``--coverage-line --coverage-user`` added
 to every unit testbench and to ``kok_sim``. The copy keeps its models, test
-programs and logs apart from the test builds of ``build/$(BUILD)``. The
-``kok_sim`` build also gets ``dv/coverage/kok_cover.sv``, which binds the
-cover points of the test plan to the block's ports.
+programs and logs apart from the test builds of ``build/$(BUILD)``, and the
+whole output of its ``make test`` is printed. The ``kok_sim`` build also
+gets ``dv/coverage/kok_cover.sv``, which binds the cover points of the test
+plan to the block's ports. Instrumented builds get twice the test target's
+build limit (``BUILD_TIMEOUT`` 5,400 s) unless one is given.
 
 Verilator's generated main names its data file only from the command line,
 and many runs share one working folder. ``dv/coverage/coverage_file.cpp`` is
@@ -429,12 +422,11 @@ then counts the line and branch points of every file under ``rtl/`` that
 point counts as covered when any instance of its module reached it, so the
 eight lanes of the large build count once. Verilator's line points are
 blocks of statements rather than single source lines, and its branch points
-are the two arms of each ``if``. The figures, the exclusions and the cover
-points are given in the verification document.
-
-The target is not in CI. Its one run of the small build used 28 min 14 s
-of user processor time, so on two cores it would add about a quarter of an
-hour to the 70 minutes of ``.ci/run`` and pass the 75-minute limit.
+are the two arms of each ``if``. A cover point listed in
+``dv/coverage/known_missed.list`` with its reason is reported as known when
+it is never hit and does not fail the target, in the way
+``known_failing.list`` treats tests. The figures, the exclusions and the
+cover points are given in the verification document.
 
 Formal
 ------

@@ -440,7 +440,7 @@ Random programs
 
 With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) or ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu`` and ``saturate`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate.
 
-``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. Before they were added, seeds 1 to 26 were replayed at both VLENs with no mismatch against Spike. With ``--one-field`` the same draws are made but every access has one field, which gives ``tests/rmemone_<seed>.S`` for seeds 1 to 4. They run without ``--full-isa``, because every access they draw is implemented.
+``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. With ``--one-field`` the same draws are made but every access has one field, which gives ``tests/rmemone_<seed>.S`` for seeds 1 to 4. They run without ``--full-isa``, because every access they draw is implemented.
 
 Reference for each program
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -458,49 +458,147 @@ Access faults come from physical holes. Spike has memory only from 0x80000000 to
 
 Programs of instructions beyond the implemented list run with ``--full-isa``, so the model executes them as RVV 1.0 defines them and the unit's illegal-instruction trap is the failure. ``kok_replay`` gets the same option for them. ``kok_sim --ref model`` does the same against the RTL.
 
-Results
-~~~~~~~
+Unit testbenches
+----------------
 
-These were run on the model and the test programs alone, without RTL:
+The hardest units have testbenches of their own in ``dv/unit``, each with
+its own reference functions or data. Each is a Verilator model built with assertions on and the
+unit's checker modules bound, started from random initial state
+(``+verilator+rand+reset+2``) and seeded by ``SEED``.
 
 .. list-table::
    :header-rows: 1
+   :widths: 18 40 42
+
+   * - Target
+     - RTL under test
+     - What it runs
+   * - ``unit-seq``
+     - decoder, sequencer, and the sequencer with rename and the reorder
+       buffer
+     - three testbenches: decode legality (implemented, memory and OP-V
+       encodings), micro-op splitting against ``seq_ref_pkg``, and micro-ops
+       through rename, segment shapes among them
+   * - ``unit-rename_rob``
+     - rename and reorder buffer
+     - seven tests (directed, free list empty, faults, random, reset,
+       restore with the free list starved, segment and fault-only-first)
+   * - ``unit-exec``
+     - issue unit, lanes and cross-lane unit
+     - chaining, every pipe busy, masked widening in one bank parity, then
+       a random mix at full rate, with backpressure and squashes, and
+       across a reset in mid-traffic, with every register write compared
+       with the model as it is written
+   * - ``unit-lanedp``
+     - lane datapaths (adder, shifter, ALU, fixed point, multiply, divide)
+     - the datapath operations at each SEW against ``lane_ref_pkg``
+   * - ``unit-xlu``
+     - cross-lane engines (permute, reduce, mask operations)
+     - the cross-lane operations against the testbench's reference
+       functions
+   * - ``unit-vlsu``
+     - load-store unit
+     - 21 directed and random tests, among them ordering against older
+       stores, faults, straddling elements, read errors and the unit-stride
+       rates
+   * - ``unit-lbuf``
+     - line buffer and AXI master, with its own memory model
+     - bypass, hits, joins, races, evictions, the hot-table figures, errors,
+       invalidates and resets under random traffic
+   * - ``unit-model``
+     - reference model
+     - the self-test and the replay of every program (see Reference model)
+
+``unit-exec`` runs 4,000 random instructions in ``make test`` and 12,000 in
+``make soak``. The other testbenches run the same length in both.
+
+Soak
+----
+
+``make soak`` runs before a release, on both builds and with several seeds.
+It runs every unit testbench at its full length and the lines of
+``dv/tests/soak.list``. Compared with ``make test`` it adds:
+
+- ``unit-exec`` with 12,000 random instructions, three times its length in
+  ``make test``
+- ``rand_5`` to ``rand_8``, four more seeds of the random programs, in the
+  configurations that ``rand_1`` to ``rand_4`` keep in CI (default options,
+  latency 40 with backpressure 0.2, and step mode)
+- ``stream`` with default options, and ``stream`` at latency 40 with
+  backpressure 0.2, which CI runs with flushes added. Three other ``stream``
+  lines stay in CI (a reset in mid-traffic, flushes, response stalls)
+- ``gather --full-isa`` with default options. CI runs the program at full
+  rate with bus errors, and with backpressure under flushes and under a
+  reset in mid-traffic
+- ``hash_probe --l2-latency 40 --backpressure 0.2`` without ``--full-isa``.
+  The program uses only implemented instructions, so it makes the same run
+  as the line with ``--full-isa``
+
+A line moves from ``tests.list`` to ``soak.list`` only while CI keeps a run
+of the same program, or of the same generator in the same configuration.
+No line that passed has left the two lists.
+
+Results
+-------
+
+The suite's results on the small build, with seed 1, are these. The large
+build was not rerun on this code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
    * - Target
      - Result
-   * - ``make unit-model BUILD=large``
-     - 492 self-test checks, 77 programs and 4 full-set programs, no failure
-   * - ``make unit-model BUILD=small``
-     - 492 self-test checks, 77 programs and 4 full-set programs, no failure
+   * - ``make lint test elab BUILD=small``
+     - 39,561 checks passed and none failed, over the seven unit
+       testbenches, the model self-test and 145 top-level runs, with 12
+       known failures (``dv/tests/known_failing.list``)
+   * - ``make coverage BUILD=small``
+     - the same verdict from the instrumented models, and the coverage
+       below
+   * - ``python3 dv/mutants/run.py --build small --ids M009 M031``
+     - both ``unit-exec`` rows killed with the CI length of 4,000
+       instructions, by an assertion and by a data check
 
-We ran every line of ``tests.list`` against the RTL with ``kok_sim`` built by ``make sim`` for each build, with the options of the line and seeds 1 and 7. All 27 lines pass on both builds with both seeds, with registers compared at every idle point and after every instruction in step mode. Earlier runs found two faults of the RTL, both now fixed and covered by these programs: ``inval_ready`` high during register zeroing, and a loaded register freed one cycle before the issue unit had marked it written, which the issue checker assertion ``a_not_ready_early`` caught in the random programs together with stores of wrong data.
-
-With the load-store unit's strided, indexed, whole-register, mask and fault-only-first accesses and the new arithmetic classes in place, ``make test`` was run on both builds. Every line of ``tests.list`` passes except those in ``known_failing.list``, each of which stops at the unit's illegal-instruction trap on a class that is not built yet (segment accesses, widening and narrowing forms, slides, reductions, whole-register moves), or misses a figure that fails its run (``axpy``, ``chaining``). ``histogram``, ``hash_probe``, ``scatter_dup``, ``whole_reg``, ``mask_ldst``, ``gather_rate``, ``hot_table``, ``mul_div``, ``compare_mask``, ``all_pipes`` and the multiply, divide and mask random streams pass. The figures are in the README with the target that measured them.
-
-The cross-lane, widening and segment programs (``xlu_*``, ``widen_all``, ``segment_forms``, ``segment_page``) and the changed random streams were replayed against Spike at both VLENs with no mismatch. Spike agrees with RVV 1.0 on every case they contain, including ``vmv16r.v``, which it also takes as illegal. The model had let ``vmv16r.v`` and ``vmv32r.v`` through as 16- and 32-register moves, which the new self-test group caught and which is now fixed. Against the RTL on the small build every new program stops at the unit's illegal-instruction trap on its class, as ``known_failing.list`` says, except ``xlu_illegal``, which passes, and ``stream`` under response stalls, which passes. They were not run against the RTL of the large build. With them, ``make test BUILD=small`` passes 63 of its 114 top-level runs and lists the other 51 as known failing, and every unit testbench and the model self-test pass.
-
-The first large-build run found that the strobe check counted every element of an indexed store, while the interface lets elements of one store to the same bytes of a line merge into one write. ``scatter_dup`` and ``histogram`` failed on that check alone, with data correct. The check now takes the bytes of each instruction once as its lower bound.
-
-``chaining`` judges the pair from the first micro-op that leaves an issue queue to the last register write, the span the requirement names. It measures 21 cycles on the small build. The span from the first dispatch to idle, which also holds the front end and the release of the last registers, is 27 cycles and is printed for information. ``axpy_add`` (``vadd`` in place of ``vmacc``, for information) and ``axpy`` show that the unit-stride path limits the kernel. On the small build each 64-byte line is read twice, once for each 32-byte register.
-
-The corner cases that had no passing program because their programs also use segment accesses now have programs with one field: ``fof_trim``, ``gather_quiet``, ``straddle_index`` and ``trap_resume_index``. With them came ``fixed_single``, the ``saturate`` and one-field memory streams and lines that run ``histogram`` and ``hash_probe`` under invalidates and flushes and under a reset in mid-traffic with bus errors, ``fof_trim`` and ``trap_resume_index`` under a reset in mid-traffic, and ``straddle_index`` under bus errors. Every new line passes on both builds at seed 1, and the model replays every program against Spike at both VLENs with no mismatch. On the small build we also ran the new programs with seeds 2, 3, 5, 11 and 17, the one-field memory streams of seeds 5 to 12 under backpressure and flushes (5 and 6 also under bus errors and a reset), and the ``saturate`` streams of seeds 4 to 11 at 600 steps, with no failure. Those extra seeds are not in the suite. With all 143 lines of ``tests.list`` at seed 1, the top-level runs of ``make test`` give 107 passes and 36 known failures on the small build and 108 passes and 35 known failures on the large build (``axpy`` passes there), with no other failure. The unit testbenches were not rerun for these changes, which touch only the harness, the generators and the programs.
-
-The first large-build run of the reset lines found two faults of the harness. A reset set for cycle 15000 came after the end of the large build's run, so the run tested no reset at all, and the harness now fails such a run. A reset after the first evictions left the tour classes of the first pass counted, so the classified tours exceeded the traced evictions. The harness now clears them at a reset.
+Both targets were run on the lists before the eight soak lines moved to
+``soak.list``, so they include those lines. The figures of the targets are
+in the README with the make target that measured each.
 
 Mutants
 -------
 
-``dv/mutants/draw.py`` drew 30 one-line faults once, with ``shuf`` on a fixed random source, across the RTL of the units, and the table ``dv/mutants/mutants.tsv`` was committed before any run. Each row names its catching test, a unit testbench. Every unit has joined, so ``make mutants`` runs every row that is not waived, each on a copy of the repository. Two rows left the table because the rewrite of their units removed their lines: ``M011`` (the line buffer's recency update, now general over three touches) and ``M029`` (the implemented list of the sequencer, now one switch per class). The table therefore holds 28 rows until a new draw adds two.
+The table ``dv/mutants/mutants.tsv`` holds 30 rows, drawn with ``shuf`` over
+the RTL of every unit and committed before their first run. Each row names a
+unit testbench as its catching test. Every unit has joined, so ``make
+mutants`` runs every row that is not waived, each on a copy of the
+repository.
 
-The first run on the small build killed 25 rows and left five. Three of them showed checks that were missing and now exist, and each is killed by them:
+Every row that is not waived is killed by its catching test. The rows of
+``unit-exec`` were run again with the CI length of that testbench and are
+still killed.
 
-- ``M002`` (a default of all ones for the response fields) is caught by the rename and reorder buffer testbench, which now requires the fields that a response kind does not use to be zero.
-- ``M009`` (the starvation guard counting cycles in which the oldest micro-op was not ready) is caught by the new assertion ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
-- ``M024`` (the fill flags of the MSHRs set by reset) is caught by the new assertion ``a_reset_clears`` in the MSHR checker.
+Three rows are killed by checks that were added when the rows first
+survived:
 
-``M005`` is waived with its reason in the table. It changes a bit of the age matrix that is never read while its slot is free, which we argued by reading but did not prove with eqy. ``M027`` changes the field counter of segment accesses and was waived while they trapped as unimplemented. The sequencer now splits segment accesses, and the rename testbench's ``segment_shapes`` test sends segment loads and stores through it, so the row was reopened and run against ``unit-seq``. It is killed: ``segment_shapes`` reports every field of a segment load at field 0.
+- ``M002`` (a default of all ones for the response fields) is caught by the
+  rename and reorder buffer testbench, which requires the fields that a
+  response kind does not use to be zero.
+- ``M009`` (the starvation guard counting cycles in which the oldest
+  micro-op was not ready) is caught by the assertion
+  ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
+- ``M024`` (the fill flags of the MSHRs set by reset) is caught by the
+  assertion ``a_reset_clears`` in the MSHR checker.
 
-A second draw added ``M031`` (a rounding condition of the fixed-point unit, caught by ``unit-exec``) and ``M032`` (the AXI read event of the line buffer, caught by ``unit-lbuf``). The first run of ``M031`` ended in ``timeout`` on a loaded machine, where the rebuild of the execution testbench alone took 2,329 s against a limit of 1,095 s. A second run on a quieter machine killed it in ``unit-exec``. ``M032`` is killed by ``unit-lbuf``, whose bypass, hit, join, race and eviction tests fail on it. The rewrite of the load-store unit's address generation for segment accesses removed the line of ``M012``, which therefore left the table. A third draw of one row with seed 3 added ``M033``, which sets the default of the store queue's ``probe_store`` to all ones. It survived ``unit-vlsu``, and it is waived with its reason in the table: the default is overwritten on every path that sets ``probe_wait``, and the value is used only where that bit is set. We argued this by reading and did not prove it with eqy. The table now holds 30 rows: 28 killed and two waived (``M005`` and ``M033``), which is the most the rules allow.
+Two rows are waived with their reasons in the table, which is the most the
+rules allow. Both are argued equivalent by reading and neither is proved with
+eqy:
+
+- ``M005`` changes a bit of the age matrix that is never read while its
+  slot is free.
+- ``M033`` sets the default of the store queue's ``probe_store`` to all
+  ones. The default is overwritten on every path that sets ``probe_wait``,
+  and the value is used only where that bit is set.
 
 Coverage
 --------
@@ -509,9 +607,9 @@ Coverage
 unit testbench and top-level test of one build, merged, together with the
 cover points of the test plan. The flow document gives the mechanics. The
 target is 90% of the line points and 90% of the branch points of the RTL
-that is not excluded, and every cover point hit at least once. It is not
-in CI yet, because it does not fit in the two-core time of CI (see the flow
-document).
+that is not excluded, and every cover point hit at least once. CI runs it on
+the small build, and the large build is measured by the same target before a
+release.
 
 These files are excluded, each with its reason in
 ``dv/coverage/exclusions.list``:
@@ -562,18 +660,18 @@ order ties each response to its instruction.
    * - ``c_reset_while_busy``
      - reset raised while the unit is busy
 
-The other corner cases of the test plan (the ordered-indexed scatter with
-duplicate indices in one line, the fully masked gather, the segment load
-that faults in mid-segment and elements that straddle a line) are not cover
-points yet. They cannot be told apart at the ports, and each needs a point
-bound inside the load-store unit.
+``c_trace_every_slot`` cannot be hit by the RTL as it stands, and it is
+listed in ``dv/coverage/known_missed.list``. The line buffer holds a store
+hit back in every cycle in which it takes a load hit (``store_go`` in
+``kok_lbuf``), because both read the line data in the next cycle, so the
+load-hit and store-hit slots of the trace are never valid together and at
+most three slots are.
 
-``make coverage BUILD=small`` was run once on the code of 2026-12-20, on
-six cores of a machine shared with other builds, with two jobs
-(``TEST_JOBS=2``). It took 54 min 31 s of wall time. Every unit testbench
-and top-level test passed, with 36 known failures, and 132 data files were
-merged. The line and branch figures meet the 90% target, and one cover
-point was never hit, so the target failed.
+``make coverage BUILD=small`` gives the figures below, and its report passes
+with ``c_trace_every_slot`` reported as known missed. 160 data files were
+merged and 15 files excluded. Every cover point was hit except
+``c_trace_every_slot``, between 9 times (``c_fof_fault_first``) and
+123,620 times (``c_response_held``). The large build has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -586,17 +684,17 @@ point was never hit, so the target failed.
      - 7 of 7 (100.0%)
      - 24 of 24 (100.0%)
    * - ``if``
-     - 45 of 59 (76.3%)
-     - 26 of 30 (86.7%)
+     - 48 of 62 (77.4%)
+     - 35 of 38 (92.1%)
    * - ``issue``
-     - 100 of 104 (96.2%)
-     - 152 of 154 (98.7%)
+     - 103 of 107 (96.3%)
+     - 192 of 194 (99.0%)
    * - ``lane``
-     - 274 of 289 (94.8%)
-     - 237 of 244 (97.1%)
+     - 276 of 291 (94.8%)
+     - 250 of 256 (97.7%)
    * - ``lbuf``
-     - 108 of 108 (100.0%)
-     - 181 of 182 (99.5%)
+     - 124 of 124 (100.0%)
+     - 194 of 196 (99.0%)
    * - ``rename``
      - 34 of 34 (100.0%)
      - 46 of 46 (100.0%)
@@ -604,34 +702,49 @@ point was never hit, so the target failed.
      - 41 of 42 (97.6%)
      - 57 of 58 (98.3%)
    * - ``seq``
-     - 195 of 195 (100.0%)
-     - 177 of 186 (95.2%)
+     - 190 of 190 (100.0%)
+     - 171 of 180 (95.0%)
    * - top level
      - 4 of 4 (100.0%)
      - 2 of 2 (100.0%)
    * - ``vlsu``
-     - 231 of 233 (99.1%)
-     - 557 of 562 (99.1%)
+     - 229 of 230 (99.6%)
+     - 551 of 556 (99.1%)
    * - ``xlu``
-     - 235 of 254 (92.5%)
-     - 296 of 296 (100.0%)
+     - 242 of 257 (94.2%)
+     - 306 of 306 (100.0%)
    * - all
-     - 1,274 of 1,329 (95.9%)
-     - 1,755 of 1,784 (98.4%)
+     - 1,298 of 1,348 (96.3%)
+     - 1,828 of 1,856 (98.5%)
 
-Fifteen files were excluded. Every cover point was hit except
-``c_trace_every_slot`` (four line buffer events in one cycle), which was
-hit in none of the runs. The others were hit between once
-(``c_fof_fault_first``) and 109,841 times (``c_response_held``). The
-large build has not been measured.
+Corner cases
+------------
 
-Planned tests
--------------
+Each corner case of the requirements has a program that runs in ``make
+test`` on both builds:
 
-The memory corner cases are written and run in ``make test``, and stay in ``known_failing.list`` until their accesses are built: the segment load that faults on a page crossing in mid-segment and the segment store larger than half the store address queue (``segment``), the same crossing resolved by the handler and resumed from ``vstart`` for every segment form (``segment_page``), the fully masked gather checked on the AXI port (``gather_masked``), the ordered-indexed scatter with duplicate indices within one line (``scatter_dup``), fault-only-first at element 0 and at a later element (``fof``), ``vs8r.v`` and ``vl8re64.v`` with ``vill`` set (``whole_reg``), and the hot-table hit rate from a buffer full of old temporal lines (``hot_table``, region 23). The cross-lane programs ``xlu_gather``, ``xlu_slide``, ``xlu_reduce``, ``xlu_mask`` and ``xlu_illegal`` pass on both builds with the cross-lane classes enabled, and so do a masked compare into v0 and ``vslidedown.vi v8,v8,1`` at LMUL 8 while loads hold most physical registers (``slide_pressure``) and every pipe busy at once (``all_pipes``). ``widen_all`` and ``segment_forms`` wait for their units in the same way as the memory corner cases, and the axpy figure (``axpy``) is missed on the small build.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
-``fixed_point`` and ``vxsat_read`` also use the narrowing clips, so ``fixed_single`` covers their single-width part, and with it every ``vxrm`` mode, in a program that passes today.
+   * - Case
+     - Programs
+   * - Ordered-indexed scatter with duplicate indices within one line
+     - ``scatter_dup``, ``histogram``, and ``unit-vlsu``
+       ordered_scatter_duplicates_in_line
+   * - Fault-only-first load that faults at element 0 and at a later element
+     - ``fof_trim``, ``fof`` and ``trap_resume_index``, and the cover points
+       ``c_fof_fault_first`` and ``c_fof_trimmed``
+   * - Fully masked gather that touches no memory
+     - ``gather_quiet`` (region 27, with region 28 as its live check),
+       ``gather_masked`` (region 24), and ``unit-vlsu`` fully_masked_gather
+   * - Segment load that faults on a page crossing in mid-segment
+     - ``segment``, ``segment_page`` and ``segment_forms``
+   * - Elements straddling a line boundary
+     - ``misaligned``, ``straddle`` and ``straddle_index``, and
+       ``unit-vlsu`` straddling_elements
 
-Each of these corner cases but one also has a program with one field that runs today and passes on both builds: fault-only-first at element 0 and later (``fof_trim``), the fully masked gather on the AXI port (``gather_quiet``), strided and indexed elements that straddle a line or a page (``straddle_index``, beside ``misaligned`` for unit-stride), and strided and indexed faults resumed from ``vstart`` (``trap_resume_index``, beside ``demand_paging`` for unit-stride). The segment load that faults on a page crossing in mid-segment needs segment accesses, so it has no passing program until they are built.
-
-The program cannot make the free list hold exactly one register, so ``slide_pressure`` approaches that case with loads in flight and is not a proof of it.
+``slide_pressure`` approaches the case of a free list with exactly one
+register by keeping loads in flight, because a program cannot make the free
+list hold exactly one register. ``unit-rename_rob`` restore_starved covers
+that case at the unit.
