@@ -55,8 +55,11 @@ elab:
 	  -p 'tcl syn/elab.tcl $(DESIGN_LIST) $(TOP) $(BUILD_DIR)/elab/$(TOP).il'
 
 # TESTS
+# A testbench named in SOAK_ONLY_UNITS_<build> runs in make soak on that
+# build, and in make test only when TESTS names it.
 test:
-	+@BUILD='$(BUILD)' SEED='$(SEED)' TESTS='$(TESTS)' UNITS='$(UNITS)' MAKE='$(MAKE)' \
+	+@BUILD='$(BUILD)' SEED='$(SEED)' TESTS='$(TESTS)' MAKE='$(MAKE)' \
+	  UNITS='$(if $(TESTS),$(UNITS),$(filter-out $(SOAK_ONLY_UNITS_$(BUILD)),$(UNITS)))' \
 	  scripts/run_tests.sh
 
 # SOAK

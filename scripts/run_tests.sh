@@ -184,15 +184,34 @@ for unit in $UNITS; do
   selected "unit-$unit" && units+=("$unit")
 done
 
+# A line of tests.list that starts with @small repeats a program of the
+# list in another configuration. The small build runs it in make test, and
+# the other builds run it in make soak.
 names=()
 options=()
-if [[ -f $test_list ]]; then
+read_list() {
+  local file=$1 take=$2 name rest small
   while read -r name rest; do
     [[ -z $name || $name == \#* ]] && continue
+    small=0
+    if [[ $name == @small ]]; then
+      small=1
+      read -r name rest <<<"$rest"
+    fi
+    case $take in
+      build) ((small == 0)) || [[ $BUILD == small ]] || continue ;;
+      small) ((small == 1)) || continue ;;
+    esac
     selected "$name" || continue
     names+=("$name")
     options+=("$rest")
-  done <"$test_list"
+  done <"$file"
+}
+if [[ -f $test_list ]]; then
+  read_list "$test_list" build
+  if [[ -n $SOAK && $BUILD != small && -f dv/tests/tests.list ]]; then
+    read_list dv/tests/tests.list small
+  fi
 fi
 
 harness_error=

@@ -107,8 +107,8 @@ $(TESTS_DIR)/%.commits: $(TESTS_DIR)/%.elf $(TESTS_STAMP)
 MODEL_BUILD_DIR ?= build/$(BUILD)/unit-model
 TESTS_REPLAY := $(MODEL_BUILD_DIR)/kok_replay
 TESTS_LISTS := $(TESTS_SRC)/tests.list $(wildcard $(TESTS_SRC)/soak.list)
-TESTS_MODEL_ONLY := $(shell awk '!/^\#/ && /--ref model/ {print $$1}' $(TESTS_LISTS))
-TESTS_FULL_ISA := $(shell awk '!/^\#/ && /--full-isa/ {print $$1}' $(TESTS_LISTS))
+TESTS_MODEL_ONLY := $(shell awk '!/^\#/ && /--ref model/ {sub(/^@small /, ""); print $$1}' $(TESTS_LISTS))
+TESTS_FULL_ISA := $(shell awk '!/^\#/ && /--full-isa/ {sub(/^@small /, ""); print $$1}' $(TESTS_LISTS))
 
 define tests_replay_loop
 for t in $(TESTS_ALL); do \

@@ -7,6 +7,11 @@ LANEDP_TB_SOURCES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
 LANEDP_TB_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/$(BUILD)/*.sv rtl/lane/kok_lane_*.sv \
   dv/unit/lanedp/*.sv)
 
+# The datapaths and their reference use no build parameter, so make test
+# runs this testbench on the small build only, and the large build runs it in
+# make soak.
+SOAK_ONLY_UNITS_large += lanedp
+
 .PHONY: unit-lanedp unit-lanedp-build
 
 $(LANEDP_TB_DIR)/Vkok_lanedp_tb: $(LANEDP_TB_DEPS)
