@@ -47,6 +47,7 @@ module tb_seq;
   int        errors;
   int        passed;
   int        failed;
+  int        random_percent;  // length of the random phases
   int        accepted_insns;
   int        accepted_uops;
   int        illegal_uops;
@@ -357,7 +358,7 @@ module tb_seq;
     int start_errors = errors;
     implemented_percent = implemented;
     stale_percent = stale;
-    for (int i = 0; i < cycles; i++) begin
+    for (int i = 0; i < cycles * random_percent / 100; i++) begin
       if (i % 500 == 0) begin
         valid_percent   = 30 + $urandom_range(70);
         ready_percent   = 20 + $urandom_range(80);
@@ -379,6 +380,7 @@ module tb_seq;
     illegal_uops = 0;
     discarded = 0;
     squashes = 0;
+    if (!$value$plusargs("random_percent=%d", random_percent)) random_percent = 100;
     use_directed = 1'b0;
     dispatch_valid = 1'b0;
     stim = random_dispatch(100);

@@ -7,6 +7,7 @@ module tb_seq_decoder;
   import seq_stim_pkg::*;
 
   localparam int unsigned RUNS = 200000;
+  int runs;  // RUNS scaled by +random_percent
 
   dispatch_t stim;
   dec_t      dec;
@@ -50,7 +51,7 @@ module tb_seq_decoder;
     int start_errors = errors;
     legal_seen   = 0;
     illegal_seen = 0;
-    for (int i = 0; i < RUNS; i++) begin
+    for (int i = 0; i < runs; i++) begin
       stim = random_dispatch(0);
       if (mode == 0) stim.insn = any_opv();
       if (mode == 1) stim.insn = any_mem();
@@ -59,7 +60,7 @@ module tb_seq_decoder;
       check_one(test);
     end
     // both outcomes must occur, or the comparison proves little
-    if (errors == start_errors && legal_seen > RUNS / 50 && illegal_seen > RUNS / 50) begin
+    if (errors == start_errors && legal_seen > runs / 50 && illegal_seen > runs / 50) begin
       passed++;
       $display("PASS %s (%0d legal, %0d illegal)", test, legal_seen, illegal_seen);
     end else begin
@@ -70,6 +71,9 @@ module tb_seq_decoder;
   endtask
 
   initial begin
+    int random_percent;
+    if (!$value$plusargs("random_percent=%d", random_percent)) random_percent = 100;
+    runs = RUNS * random_percent / 100;
     passed = 0;
     failed = 0;
     errors = 0;

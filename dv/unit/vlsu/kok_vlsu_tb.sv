@@ -81,6 +81,8 @@ module kok_vlsu_tb;
 
   // STIMULUS KNOBS
   int ready_percent;  // line buffer and register file ready
+  int random_percent;  // length of the random programs
+  bit stop_at_failure;
   int st_block_cycles;  // store writes refused until this cycle
   int ld_block_cycles;  // load requests refused until this cycle
   int max_latency;
@@ -1515,6 +1517,7 @@ module kok_vlsu_tb;
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", name, errors);
+      if (stop_at_failure) $fatal(1, "unit-vlsu stops at its first failure");
     end
   endtask
 
@@ -1978,7 +1981,7 @@ module kok_vlsu_tb;
     map_pages(fault_pages);
     ready_percent = ready;
     mask_sharing  = 50;
-    random_element_program(count);
+    random_element_program(count * random_percent / 100);
     run_test(name);
   endtask
 
@@ -2237,7 +2240,7 @@ module kok_vlsu_tb;
     map_pages(fault_pages);
     ready_percent = ready;
     mask_sharing = 50;
-    random_segment_program(count, fault_pages > 0);
+    random_segment_program(count * random_percent / 100, fault_pages > 0);
     run_test(name);
   endtask
 
@@ -2249,7 +2252,7 @@ module kok_vlsu_tb;
     if (fault_pages > 0) begin
       bad_lines[(64'h8_0000+1*7+3)*64+5] = 1;
     end
-    random_program(count, fault_pages > 0);
+    random_program(count * random_percent / 100, fault_pages > 0);
     run_test(name);
   endtask
 
@@ -2257,6 +2260,8 @@ module kok_vlsu_tb;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
+    if (!$value$plusargs("random_percent=%d", random_percent)) random_percent = 100;
+    stop_at_failure = $test$plusargs("stop_at_failure");
     void'($urandom(seed));
     cycle = 0;
     reset_model();

@@ -26,5 +26,9 @@ $(UNIT_VLSU_DIR)/kok_vlsu_tb: $(UNIT_VLSU_DEPS)
 
 unit-vlsu-build: $(UNIT_VLSU_DIR)/kok_vlsu_tb
 
+# CI runs half of each random program, make soak all of it.
+UNIT_VLSU_RANDOM_PERCENT := $(if $(SOAK),100,50)
+
 unit-vlsu: unit-vlsu-build
-	$(UNIT_VLSU_DIR)/kok_vlsu_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+	$(UNIT_VLSU_DIR)/kok_vlsu_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+	  +random_percent=$(UNIT_VLSU_RANDOM_PERCENT) $(if $(UNIT_STOP_AT_FAILURE),+stop_at_failure)
