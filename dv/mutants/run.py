@@ -21,8 +21,29 @@ MAX_WAIVED = 2
 RUN_LIMIT_FACTOR = 5
 RUN_LIMIT_MIN = 120.0
 BUILD_LIMIT = float(os.environ.get("BUILD_TIMEOUT", "2700"))
-# A testbench of several benches stops at its first failing one.
-STOP_AT_FAILURE = dict(os.environ, UNIT_STOP_AT_FAILURE="1")
+
+
+def test_environment(work, out):
+    """The environment of every build and run in one copy.
+
+    Each testbench runs at its soak length (SOAK), at which every row of the
+    table was killed, and stops at its first failing test or bench. The
+    models are built with the Verilator flags of make coverage, so a mutant
+    build finds in ccache every file of the instrumented build that CI has
+    just compiled, and compiles only the C++ that its change touches. The
+    coverage helper then needs a folder for its data files.
+    """
+    helper = work / "dv" / "coverage" / "coverage_file.cpp"
+    data = out / "coverage"
+    data.mkdir(parents=True, exist_ok=True)
+    return dict(
+        os.environ,
+        UNIT_STOP_AT_FAILURE="1",
+        SOAK="1",
+        COVERAGE_VERILATOR_FLAGS=f"--coverage-line --coverage-user {helper}",
+        KOK_COVERAGE_DIR=str(data),
+    )
+
 
 # Verilator and make print these only when a build stops, never when a
 # simulation fails a check.
@@ -122,7 +143,7 @@ def mutate(line, row):
     return indent + row["new"] + comment
 
 
-def run_row(work, row, baseline, clean_parse, logs, args):
+def run_row(work, row, baseline, clean_parse, logs, args, env):
     """Apply one mutant to a copy, run its catching test and restore the file."""
     path = work / row["file"]
     original = path.read_text()
@@ -143,8 +164,7 @@ def run_row(work, row, baseline, clean_parse, logs, args):
                 status = "not-built"
             else:
                 limit = max(RUN_LIMIT_MIN, RUN_LIMIT_FACTOR * baseline[row["test"]])
-                outcome, _, _ = run_test(work, row["test"], args.build, args.seed, log, limit,
-                                         STOP_AT_FAILURE)
+                outcome, _, _ = run_test(work, row["test"], args.build, args.seed, log, limit, env)
                 status = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
         finally:
             path.write_text(original)
@@ -199,6 +219,7 @@ def main():
             # Some testbench rules expect the build folder to exist already.
             (work / "build" / args.build).mkdir(parents=True, exist_ok=True)
         logs.mkdir(parents=True, exist_ok=True)
+        envs = [test_environment(work, out) for work in works]
 
         clean_parse, parse_log = parses(works[0], args.build)
         if not clean_parse:
@@ -214,7 +235,7 @@ def main():
             for test in tests[worker::jobs]:
                 log = logs / f"baseline-{test.replace(' ', '_')}.log"
                 outcome, build_seconds, run_seconds = run_test(
-                    works[worker], test, args.build, args.seed, log, 3600, STOP_AT_FAILURE)
+                    works[worker], test, args.build, args.seed, log, 3600, envs[worker])
                 baseline[test] = run_seconds if outcome == "passed" else None
                 state = (f"passed, built in {build_seconds:.0f} s, ran in {run_seconds:.0f} s"
                          if outcome == "passed" else f"FAILED ({outcome})")
@@ -230,7 +251,8 @@ def main():
                     row = queue.get_nowait()
                 except Empty:
                     return
-                results[row["id"]] = run_row(works[worker], row, baseline, clean_parse, logs, args)
+                results[row["id"]] = run_row(works[worker], row, baseline, clean_parse, logs, args,
+                                             envs[worker])
 
         with ThreadPoolExecutor(max_workers=jobs) as pool:
             list(pool.map(run_baseline, range(jobs)))
@@ -240,13 +262,22 @@ def main():
             list(pool.map(run_rows, range(jobs)))
 
     # RESULTS
+    # A waived or equivalent row is not run, because its mutant is known to
+    # survive. Only its line is looked for.
     for row in selected:
         if row["status"] in SETTLED:
-            print(f"{row['status']:12} {row['id']} {row['note']}")
+            path = root / row["file"]
+            lines = path.read_text().split("\n") if path.exists() else []
+            if locate(lines, row) is None:
+                results[row["id"]] = "line-gone"
+                print(f"{'line-gone':12} {row['id']} {row['file']}:{row['line']}")
+            else:
+                print(f"{row['status']:12} {row['id']} {row['note']}")
     counts = {}
     for status in results.values():
         counts[status] = counts.get(status, 0) + 1
-    settled = sum(1 for row in selected if row["status"] in SETTLED)
+    settled = sum(1 for row in selected
+                  if row["status"] in SETTLED and row["id"] not in results)
     failing = sum(counts.get(name, 0) for name in FAILING)
     dropped = counts.get("not-built", 0) + counts.get("line-gone", 0)
 

@@ -156,6 +156,7 @@ module kok_exec_tb;
   logic [PHYS_REGS-1:0] squashed_dst;  // destinations of dropped integer micro-ops
   logic [PHYS_REGS-1:0] pending_write;  // accepted writer has not written its last beat
   int unsigned squash_cycle;
+  bit stop_at_failure;
   int last_vd;
   logic trace;
   int sent_instr;  // last instruction whose final micro-op was accepted
@@ -200,6 +201,7 @@ module kok_exec_tb;
     end else begin
       tests_failed++;
       $display("FAIL %s, %0d errors", name, errors - errors_before);
+      if (stop_at_failure) $fatal(1, "unit-exec stops at its first failure");
     end
     errors_before = errors;
   endfunction
@@ -1798,6 +1800,7 @@ module kok_exec_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("instructions=%d", instructions));
     trace = $test$plusargs("trace");
+    stop_at_failure = $test$plusargs("stop_at_failure");
     void'($urandom(seed));
     errors = 0;
     checks = 0;

@@ -22,4 +22,4 @@ EXEC_TB_INSTRUCTIONS := $(if $(SOAK),12000,4000)
 
 unit-exec: unit-exec-build
 	$(EXEC_TB_DIR)/Vkok_exec_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
-	  +instructions=$(EXEC_TB_INSTRUCTIONS)
+	  +instructions=$(EXEC_TB_INSTRUCTIONS) $(if $(UNIT_STOP_AT_FAILURE),+stop_at_failure)

@@ -202,6 +202,7 @@ module kok_lbuf_tb;
 
   // TRAFFIC KNOBS
   int unsigned ops_left;
+  bit stop_at_failure;
   int unsigned load_pct;
   int unsigned indexed_pct;
   int unsigned store_pct;
@@ -814,6 +815,7 @@ module kok_lbuf_tb;
     end else begin
       failed++;
       $display("FAIL %s", name);
+      if (stop_at_failure) $fatal(1, "unit-lbuf stops at its first failure");
     end
   endtask
 
@@ -844,6 +846,7 @@ module kok_lbuf_tb;
 
   initial begin
     string name;
+    stop_at_failure = $test$plusargs("stop_at_failure");
     now = 0;
     seq = 0;
     errors = 0;

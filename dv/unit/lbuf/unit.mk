@@ -29,4 +29,5 @@ $(UNIT_LBUF_DIR)/kok_lbuf_tb: $(UNIT_LBUF_DEPS)
 unit-lbuf-build: $(UNIT_LBUF_DIR)/kok_lbuf_tb
 
 unit-lbuf: unit-lbuf-build
-	$(UNIT_LBUF_DIR)/kok_lbuf_tb +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	$(UNIT_LBUF_DIR)/kok_lbuf_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  $(if $(UNIT_STOP_AT_FAILURE),+stop_at_failure)

@@ -21,6 +21,7 @@ unit-rename_rob: unit-rename_rob-build
 		else \
 			fail=$$((fail + 1)); echo "FAIL $$test seed $(SEED), log $(RENAME_ROB_DIR)/$$test.log"; \
 			grep -m 10 "ERROR\|%Error" $(RENAME_ROB_DIR)/$$test.log; \
+			$(if $(UNIT_STOP_AT_FAILURE),break;) \
 		fi; \
 	done; \
 	echo "unit-rename_rob: $$pass passed, $$fail failed"; \
