@@ -27,13 +27,14 @@ Targets
        driven net, or a register with an initial value
    * - ``test``
      - every unit testbench (``unit-<name>`` from ``dv/unit/*/unit.mk``)
-       at its CI length, the reference model's self-test, then every line
-       of ``dv/tests/tests.list`` through ``kok_sim``
+       at its CI length, the reference model's self-test, then the lines
+       of ``dv/tests/tests.list`` through ``kok_sim`` (see Tests)
      - any failing test that is not in ``dv/tests/known_failing.list``, a
        missing harness or program fragment, or an empty test list
    * - ``soak``
      - every unit testbench at its full length, then every line of
-       ``dv/tests/soak.list``
+       ``dv/tests/soak.list``, and on the large build the lines of
+       ``dv/tests/tests.list`` that ``test`` leaves to the small build
      - the same as ``test``
    * - ``coverage``
      - ``make test`` with Verilator line, branch and cover-point coverage
@@ -81,7 +82,9 @@ come with the machine image. It then runs these steps in order:
 N is the number of cores, but at most one job per 2 GB of available memory,
 and the test runner gets the same count (``TEST_JOBS``). The small build's
 tests run once, in the instrumented models of ``make coverage``, whose
-verdict is that of ``make test``. Every step runs even when an earlier one
+verdict is that of ``make test``. The large build's test step runs one line
+of each program and leaves ``unit-lanedp`` to the small build (see Tests).
+Every step runs even when an earlier one
 fails, and any failure fails the job. The script prints the time of each
 step and of all of them. ``make soak``, ``make model``, ``make synth`` and
 the coverage of the large build run outside CI, before a release.
@@ -100,8 +103,13 @@ per step and compiled with care:
   per core (``SIM_JOBS``), or the test runner's job count when that is
   smaller.
 - Every Verilator build goes through ``ccache`` (``OBJCACHE``), with paths
-  hashed relative to the repository, so a mutant build recompiles only the
-  files that its change touches.
+  hashed relative to the repository. The mutant runs build their
+  testbenches with the Verilator flags of ``make coverage``, so a mutant
+  build finds the C++ that the small build's coverage step has just
+  compiled and recompiles only the compile units that hold changed code.
+  Note that Verilator groups the files of a testbench built with ``-j 2``
+  into two evaluation units and two set-up units, so a change in one
+  module can recompile about half of a large testbench.
 - ``unit-seq`` builds and runs its three testbenches side by side.
 
 CI time
@@ -116,8 +124,11 @@ processor time. The test runner writes the processor seconds of every job,
 longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
 The largest consumers are the Verilator builds at ``-O0`` and the
-top-level runs. On the small build, with two jobs, ``make lint test elab``
-used 41.6 processor minutes, split as follows:
+top-level runs. The small build's CI step,
+``make -k -j2 lint elab coverage BUILD=small`` with ``TEST_JOBS=2`` and an
+empty ``ccache``, used 2,740 processor seconds (45.7 minutes) by
+``/usr/bin/time``, with 18 min 13 s of wall time on two jobs. Its jobs in
+``cpu.txt`` took 2,371 s, split as follows:
 
 .. list-table::
    :header-rows: 1
@@ -125,37 +136,54 @@ used 41.6 processor minutes, split as follows:
 
    * - Jobs
      - Processor time
-     - Share
-   * - unit testbenches, each built and run (``unit-seq`` 347 s,
-       ``unit-exec`` 297 s, ``unit-vlsu`` 225 s, ``unit-lanedp`` 119 s,
-       the other four 185 s)
-     - 1,172 s
-     - 47%
+     - Share of the step
+   * - unit testbenches, each built and run (``unit-seq`` 321 s,
+       ``unit-exec`` 266 s, ``unit-vlsu`` 231 s, ``unit-lanedp`` 159 s,
+       the other four 233 s)
+     - 1,210 s
+     - 44%
    * - ``kok_sim`` build
-     - 326 s
-     - 13%
-   * - 145 top-level runs (longest ``segment_page`` in step mode, 33 s)
-     - 628 s
-     - 25%
+     - 427 s
+     - 16%
+   * - 153 top-level runs (longest ``segment_page`` in step mode, 31 s),
+       of which the 54 lines marked ``@small`` took 292 s
+     - 667 s
+     - 24%
    * - test programs and their Spike logs
-     - 53 s
+     - 67 s
      - 2%
-   * - ``lint`` and ``elab``
-     - about 320 s
+   * - ``lint``, ``elab``, the copy, and the coverage merge and report
+     - 369 s
      - 13%
 
-These figures were measured with ``make lint test elab BUILD=small`` and
-``TEST_JOBS=2`` on the content before ``make soak`` took its share, which
-was 135 s of it (the shorter ``unit-exec`` stream saves 75 s of its run and
-the eight soak lines took 60 s). The same content under
-``make coverage BUILD=small``, which replaces ``make test`` of the small
-build in CI, used 48.7 processor minutes
-(2,921 s). Its jobs took 2,683 s, 23% more than without instrumentation
-(2,180 s), and its merge and report took the rest. The small build's CI step
-with ``lint`` and ``elab`` therefore comes to about 54 processor minutes.
+The other steps were not measured on this code, and neither was the whole
+script. Our estimate for the whole script is about 118 processor minutes,
+made up as follows:
 
-The large build, the mutants and the proofs were not measured on this
-code, and neither was the whole script on two or on eight cores.
+- ``make lint test elab BUILD=large``, about 45 minutes. This is about 49
+  minutes estimated for the step without the narrowing, whole-register
+  move, load order and queue stress programs, plus about 4 minutes for
+  their 16 lines, less what leaves the step: the 54 lines marked
+  ``@small`` (44% of the top-level run time on the small build, about 8
+  minutes at twice the small build's run time), ``unit-lanedp`` (about 2
+  minutes) and half of the random loops of ``unit-seq`` and ``unit-vlsu``
+  (about 2 minutes).
+- ``make lint elab coverage BUILD=small``, 45.7 minutes as measured above.
+- ``make mutants BUILD=small``, about 20 minutes. With the coverage step's
+  models in ``ccache``, the baseline build of ``unit-rename_rob`` compiled
+  nothing and its mutant ``M003`` took 35 processor seconds with its
+  baseline (``dv/mutants/run.py --build small --ids M003``). The ``unit-exec``
+  mutant ``M009`` took 108 s of wall time to build, against 294 s for a
+  build that found almost nothing in the cache, and its run stopped at the
+  first failed assertion within 2 s. Builds are most of the 28 rows, so the step
+  is estimated at about 40% of the 45 processor minutes it took when every
+  mutant build compiled its whole testbench.
+- ``make formal BUILD=small``, about 7 minutes.
+
+At two cores this is about 59 minutes of wall time if both cores are kept
+busy, which the serial parts of each step prevent, so the two-core time
+must be measured with ``.ci/run`` under ``taskset -c 0,1`` before it is
+relied on.
 
 Lint
 ----
@@ -191,6 +219,16 @@ counts as one failure. A top-level test passes when ``kok_sim`` exits with
 The test programs and their Spike logs come from ``dv/tests/tests.mk`` and
 the harness from ``dv/sim/sim.mk``. A test can be listed more than once with
 different options, and its program is then built once.
+
+The small build runs every line of ``tests.list``. The large build runs one
+line of each program in ``make test``, and a line that starts with
+``@small`` runs on the large build only in ``make soak``. Where a program
+has a line with a measured figure, that line is the one kept. Otherwise it is
+the line with both ``--l2-latency`` and ``--backpressure``, where there is
+one. In the same way a testbench named in ``SOAK_ONLY_UNITS_<build>`` runs in
+``make soak`` on that build and in ``make test`` only when ``TESTS`` names it.
+``unit-lanedp`` is named for the large build, because the lane datapaths and
+their reference package use no build parameter.
 
 A known failure still runs. It is reported with its reason and does not fail
 the target, and a listed test that passes is marked as such. The target
@@ -366,11 +404,19 @@ first run.
 
 ``make mutants`` copies the working tree to ``build/$(BUILD)/mutants/repoN``,
 one copy per job (``MUTANT_JOBS``, 1 unless set). Each catching test first
-runs once without a mutant in a copy, and it must pass. Its model build
-there also fills ``ccache`` for the mutant builds. Each mutant is then
+runs once without a mutant in a copy, and it must pass. Each mutant is then
 written into a copy, checked with ``slang``, built, run and taken out again.
 Rows of the slowest tests start first, and each job takes the next row when
-it is free. The testbenches run at their CI length, as in ``make test``.
+it is free. A waived or equivalent row is not run, because its mutant is
+known to survive. Its line is still looked up, and a row whose line is gone
+is reported as ``line-gone``.
+
+The testbenches are built with the coverage flags of ``make coverage``
+(``COVERAGE_VERILATOR_FLAGS``), so that ``ccache`` holds every file of the
+unmutated models once the small build's coverage step has run, and they
+write their coverage data under ``build/$(BUILD)/mutants/coverage``. They
+run at their soak length (``SOAK`` set), at which every row of the table
+was killed, so a shorter CI length never lets a row survive.
 
 A unit testbench target ``unit-<name>`` has a companion ``unit-<name>-build``
 that only builds its models, so the build and the run of a mutant are
@@ -383,10 +429,13 @@ limited apart:
   failing check or the testbench's cycle watchdog kills the mutant. A run
   past the limit is a ``timeout``.
 
-The mutant runs set ``UNIT_STOP_AT_FAILURE``. ``unit-seq`` then runs its
-decoder, sequencer and rename testbenches in that order and stops at the
-first that fails, and ``unit-seq-build`` builds only the decoder
-testbench, so a later testbench is built only when the run reaches it.
+The mutant runs set ``UNIT_STOP_AT_FAILURE``, and each testbench then stops
+at its first failing test. ``unit-seq`` runs its decoder, sequencer and
+rename testbenches in that order and stops at the first that fails, and
+``unit-seq-build`` builds only the decoder testbench, so a later testbench
+is built only when the run reaches it. ``unit-rename_rob`` runs none of its
+tests after the first that fails, and ``unit-exec``, ``unit-vlsu`` and
+``unit-lbuf`` end at their first failing test (``+stop_at_failure``).
 
 ``timeout``, ``build-timeout`` and ``survived`` fail the target. A row whose
 line can no longer be found is reported as ``line-gone``.

@@ -524,8 +524,23 @@ unit's checker modules bound, started from random initial state
      - reference model
      - the self-test and the replay of every program (see Reference model)
 
-``unit-exec`` runs 4,000 random instructions in ``make test`` and 12,000 in
-``make soak``. The other testbenches run the same length in both.
+Three testbenches run shorter random loops in ``make test`` than in ``make
+soak``:
+
+- ``unit-exec`` runs 4,000 random instructions in ``make test`` and 12,000 in
+  ``make soak``.
+- ``unit-seq`` runs half of its random decodes and random sequencer cycles
+  in ``make test`` (``+random_percent=50``), which is 100,000 decodes in
+  each of its three decode tests and 35,000 random sequencer cycles, and all
+  of them in ``make soak``.
+- ``unit-vlsu`` runs half of each random program in ``make test``, and the
+  whole program in ``make soak``.
+
+The other testbenches run the same length in both. ``unit-lanedp`` runs in
+``make test`` on the small build only, because the lane datapaths and
+``lane_ref_pkg`` use no build parameter (they take only ``LANE_BEAT_BITS``
+and the operation, SEW and rounding-mode types from ``kok_pkg``, none of
+which depends on the build). The large build runs it in ``make soak``.
 
 Soak
 ----
@@ -548,6 +563,15 @@ It runs every unit testbench at its full length and the lines of
 - ``hash_probe --l2-latency 40 --backpressure 0.2`` without ``--full-isa``.
   The program uses only implemented instructions, so it makes the same run
   as the line with ``--full-isa``
+- on the large build, the 54 lines of ``tests.list`` marked ``@small``.
+  They repeat a program in another configuration, and the large build's
+  ``make test`` keeps one line of each program, the one with a measured
+  figure or else the one with latency and backpressure where there is one.
+  The small build runs all of them in CI
+- ``unit-lanedp`` on the large build
+- ``unit-seq`` with all of its random decodes and sequencer cycles, and
+  ``unit-vlsu`` with its whole random programs, twice their length in
+  ``make test``
 
 A line moves from ``tests.list`` to ``soak.list`` only while CI keeps a run
 of the same program, or of the same generator in the same configuration.
@@ -565,20 +589,18 @@ build was not rerun on this code.
 
    * - Target
      - Result
-   * - ``make lint test elab BUILD=small``
-     - 39,561 checks passed and none failed, over the seven unit
-       testbenches, the model self-test and 145 top-level runs, with 12
-       known failures (``dv/tests/known_failing.list``)
-   * - ``make coverage BUILD=small``
-     - the same verdict from the instrumented models, and the coverage
-       below
+   * - ``make lint elab coverage BUILD=small``
+     - 39,571 checks passed and none failed, over the seven unit
+       testbenches, the model self-test and the 153 top-level runs of
+       ``tests.list``, with 20 known failures
+       (``dv/tests/known_failing.list``), and the coverage below
    * - ``python3 dv/mutants/run.py --build small --ids M009 M031``
      - both ``unit-exec`` rows killed with the CI length of 4,000
        instructions, by an assertion and by a data check
 
-Both targets were run on the lists before the eight soak lines moved to
-``soak.list``, so they include those lines. The figures of the targets are
-in the README with the make target that measured each.
+``make lint test elab BUILD=small`` and ``make soak`` were not run on the
+current lists. The figures of the targets are in the README with the make
+target that measured each.
 
 Mutants
 -------
@@ -614,6 +636,14 @@ eqy:
 - ``M033`` sets the default of the store queue's ``probe_store`` to all
   ones. The default is overwritten on every path that sets ``probe_wait``,
   and the value is used only where that bit is set.
+
+``make mutants`` does not run the waived rows. A run could only show again
+that the mutant survives, and it would cost a model build and a full run of
+``unit-exec`` or ``unit-vlsu``, since a survivor never stops early. Each
+waived row stays in the table with its reason, and its line is still looked
+up on every run, so a row whose line has changed is reported. The mutant
+runs use the soak length of every testbench, at which each row was killed,
+and stop at the first failing test.
 
 Coverage
 --------
