@@ -4,6 +4,9 @@ set -uo pipefail
 : "${BUILD:?}" "${SEED:?}" "${MAKE:=make}"
 TESTS=${TESTS:-}
 UNITS=${UNITS:-}
+# The soak target runs the release list and the testbenches at full length.
+TEST_LIST=${TEST_LIST:-dv/tests/tests.list}
+SOAK=${SOAK:-}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-2700}
 # One job per core, and no more than one per 2 GB of available memory,
@@ -18,7 +21,7 @@ fi
 build_dir=build/$BUILD
 log_dir=$build_dir/logs
 result_dir=$log_dir/results
-test_list=dv/tests/tests.list
+test_list=$TEST_LIST
 known_list=dv/tests/known_failing.list
 rm -rf "$result_dir"
 mkdir -p "$log_dir" "$result_dir"
@@ -99,7 +102,7 @@ record() {
 run_unit() {
   local name=unit-$1 log=$log_dir/unit-$1.log start=$SECONDS
   timeout -k 10 "$BUILD_TIMEOUT" env MAKEFLAGS= MFLAGS= "$MAKE" --no-print-directory "$name" \
-    BUILD="$BUILD" SEED="$SEED" >"$log" 2>&1
+    BUILD="$BUILD" SEED="$SEED" SOAK="$SOAK" >"$log" 2>&1
   local status=$? line unit_pass unit_fail note
   local seconds=$((SECONDS - start))
   line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
@@ -181,15 +184,34 @@ for unit in $UNITS; do
   selected "unit-$unit" && units+=("$unit")
 done
 
+# A line of tests.list that starts with @small repeats a program of the
+# list in another configuration. The small build runs it in make test, and
+# the other builds run it in make soak.
 names=()
 options=()
-if [[ -f $test_list ]]; then
+read_list() {
+  local file=$1 take=$2 name rest small
   while read -r name rest; do
     [[ -z $name || $name == \#* ]] && continue
+    small=0
+    if [[ $name == @small ]]; then
+      small=1
+      read -r name rest <<<"$rest"
+    fi
+    case $take in
+      build) ((small == 0)) || [[ $BUILD == small ]] || continue ;;
+      small) ((small == 1)) || continue ;;
+    esac
     selected "$name" || continue
     names+=("$name")
     options+=("$rest")
-  done <"$test_list"
+  done <"$file"
+}
+if [[ -f $test_list ]]; then
+  read_list "$test_list" build
+  if [[ -n $SOAK && $BUILD != small && -f dv/tests/tests.list ]]; then
+    read_list dv/tests/tests.list small
+  fi
 fi
 
 harness_error=
@@ -244,6 +266,8 @@ ready() {
   esac
 }
 
+# Each job runs in its own subshell, so the children's times that it prints
+# at the end are the processor time of that job alone.
 start_job() {
   case $1 in
     harness) run_harness ;;
@@ -251,6 +275,22 @@ start_job() {
     unit:*) run_unit "${1#unit:}" ;;
     test:*) run_program_test "${1#test:}" ;;
   esac
+  local file=$result_dir/${1//[:\/]/-}.cpu
+  times >"$file"
+  cpu_seconds "$1" "$file"
+}
+
+# The builtin writes to a file because in a pipe or a command substitution it
+# would run in a new subshell, whose children's times start at zero.
+cpu_seconds() {
+  local label=$1 file=$2 user system
+  read -r user system < <(tail -n 1 "$file")
+  if [[ $label == test:* ]]; then
+    label="${names[${label#test:}]}${options[${label#test:}]:+ ${options[${label#test:}]}}"
+  fi
+  awk -v u="$user" -v s="$system" -v l="$label" 'function sec(t, m) {
+      m = t; sub(/m.*/, "", m); sub(/^[0-9]+m/, "", t); sub(/s$/, "", t); return 60 * m + t }
+    BEGIN { printf "%.1f %s\n", sec(u) + sec(s), l }' >"$file"
 }
 
 # SCHEDULER
@@ -324,6 +364,8 @@ for name in $TESTS; do
 done
 
 # SUMMARY
+# Processor seconds of every job, longest first.
+cat "$result_dir"/*.cpu 2>/dev/null | sort -rn >"$log_dir/cpu.txt"
 if ((passed + failed + known == 0)); then
   echo "ERROR  no test ran"
   failed=1

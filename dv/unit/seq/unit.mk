@@ -9,7 +9,10 @@ SEQ_RTL := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv -f rtl/common/sour
 SEQ_TB := dv/unit/seq/seq_ref_pkg.sv dv/unit/seq/seq_stim_pkg.sv
 SEQ_RENAME_RTL := rtl/rename/kok_rename.sv rtl/rob/kok_rob.sv rtl/rename/kok_rename_check.sv \
 	rtl/rob/kok_rob_check.sv
-SEQ_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# CI runs half of the random decodes and random sequencer cycles, make soak
+# all of them.
+SEQ_RANDOM_PERCENT := $(if $(SOAK),100,50)
+SEQ_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED) +random_percent=$(SEQ_RANDOM_PERCENT)
 
 # BENCHES
 # Three testbenches, each with its own model
@@ -44,7 +47,11 @@ unit-seq-$(1): $(SEQ_DIR)/$(1)/V$(SEQ_TOP_$(1))
 endef
 $(foreach bench,$(SEQ_BENCHES),$(eval $(call seq_bench,$(bench))))
 
-unit-seq-build: $(foreach bench,$(SEQ_BENCHES),$(SEQ_DIR)/$(bench)/V$(SEQ_TOP_$(bench)))
+# A mutant run stops at the first bench that fails, so it builds the first
+# bench here and each later one only when it reaches it.
+SEQ_BUILD_BENCHES := $(if $(UNIT_STOP_AT_FAILURE),$(firstword $(SEQ_BENCHES)),$(SEQ_BENCHES))
+
+unit-seq-build: $(foreach bench,$(SEQ_BUILD_BENCHES),$(SEQ_DIR)/$(bench)/V$(SEQ_TOP_$(bench)))
 
 # The benches run side by side and every one of them runs, unless
 # UNIT_STOP_AT_FAILURE is set (as the mutant runner does), which runs them in
