@@ -157,7 +157,7 @@ empty ``ccache``, used 2,740 processor seconds (45.7 minutes) by
      - 13%
 
 The other steps were not measured on this code, and neither was the whole
-script. Our estimate for the whole script is about 118 processor minutes,
+script. Our estimate for the whole script is about 134 processor minutes,
 made up as follows:
 
 - ``make lint test elab BUILD=large``, about 45 minutes. This is about 49
@@ -169,18 +169,23 @@ made up as follows:
   minutes) and half of the random loops of ``unit-seq`` and ``unit-vlsu``
   (about 2 minutes).
 - ``make lint elab coverage BUILD=small``, 45.7 minutes as measured above.
-- ``make mutants BUILD=small``, about 20 minutes. With the coverage step's
+- ``make mutants BUILD=small``, about 36 minutes. With the coverage step's
   models in ``ccache``, the baseline build of ``unit-rename_rob`` compiled
   nothing and its mutant ``M003`` took 35 processor seconds with its
   baseline (``dv/mutants/run.py --build small --ids M003``). The ``unit-exec``
   mutant ``M009`` took 108 s of wall time to build, against 294 s for a
   build that found almost nothing in the cache, and its run stopped at the
-  first failed assertion within 2 s. Builds are most of the 28 rows, so the step
-  is estimated at about 40% of the 45 processor minutes it took when every
-  mutant build compiled its whole testbench.
+  first failed assertion within 2 s. The seven rows of ``unit-exec`` and
+  ``unit-lbuf`` with their baselines took 664 processor seconds (the same
+  command with their seven ids), of which
+  about 250 s went into a ``unit-exec`` baseline build that missed the
+  cache because its testbench differed from the cached one, which does not
+  happen in CI. The 21 rows of ``unit-seq``, ``unit-vlsu`` and
+  ``unit-rename_rob`` were not run, and are estimated at about 1,750 s from
+  the cost of a row of a testbench of their size.
 - ``make formal BUILD=small``, about 7 minutes.
 
-At two cores this is about 59 minutes of wall time if both cores are kept
+At two cores this is about 67 minutes of wall time if both cores are kept
 busy, which the serial parts of each step prevent, so the two-core time
 must be measured with ``.ci/run`` under ``taskset -c 0,1`` before it is
 relied on.

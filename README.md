@@ -79,7 +79,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Whole-design cells and setup slack, both builds | 0 ps or more | not measured (see Known issues) | `make synth` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 98.5% of branches, 14 of 15 cover points (`c_trace_every_slot` cannot be hit, see Known issues) | `make coverage BUILD=small` |
 | Line and branch coverage, large build | the same | not measured | `make coverage BUILD=large` |
-| `.ci/run` time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | not measured on this code. The small build's CI step used 45.7 processor minutes (`make lint elab coverage BUILD=small`, two jobs, empty `ccache`), and the whole script is estimated at about 118 processor minutes (see the flow document) | `.ci/run` |
+| `.ci/run` time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | not measured on this code. The small build's CI step used 45.7 processor minutes (`make lint elab coverage BUILD=small`, two jobs, empty `ccache`), and the whole script is estimated at about 134 processor minutes (see the flow document) | `.ci/run` |
 
 `make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 153 runs on the small build, and 99 on the large build, which keeps one configuration of each program and runs the other 54 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. `make formal BUILD=small` passes its nine checks: the FIFO proof (unbounded), the MSHR proof (bounded at depth 16), their cover runs, the FIFO harness in Verilator, and three deliberate test bugs, each written into a copy of a design file and caught. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
@@ -104,7 +104,7 @@ Targets not yet met or not measured:
 - Three paths cross three units in one cycle, which the requirements forbid: the reorder buffer's squash through the issue unit's write grant into the cross-lane unit, the cross-lane unit's busy flag through the issue unit's busy register check into rename, and the ready signals of the reorder buffer and issue unit through rename's fire into the reorder buffer, issue unit and sequencer. Outputs that are not driven from a flop or one short level of logic are listed in the microarchitecture document.
 - Hold and the fast corner are not measured.
 - The cover point `c_trace_every_slot` (four line-buffer trace events in one cycle) cannot be hit. `kok_lbuf` holds a store hit back in any cycle that takes a load hit, so at most three trace slots are valid at once. It is listed in `dv/coverage/known_missed.list` and does not fail `make coverage`. The large build's coverage is not measured.
-- CI time. `.ci/run` has not been timed on this code, on two cores or on eight. Only the small build's step was measured, at 45.7 processor minutes. The large build's step, the mutants and the proofs are estimated at about 72 processor minutes together, so the whole script should need about 59 minutes of two fully used cores, which is under the 75-minute limit if the estimate holds. The mutant builds recompile about half of a large testbench, because Verilator groups a testbench into two evaluation and two set-up compile units.
+- CI time. `.ci/run` has not been timed on this code, on two cores or on eight. Only the small build's step was measured, at 45.7 processor minutes. The large build's step, the mutants and the proofs are estimated at about 88 processor minutes together, so the whole script should need about 67 minutes of two fully used cores. That is under the 75-minute limit if the estimate holds, but over the 115 processor minutes planned for headroom. The mutant builds recompile about half of a large testbench, because Verilator groups a testbench into two evaluation and two set-up compile units.
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, not proved equivalent with eqy or mcy, and the two waivers allowed are used up.
