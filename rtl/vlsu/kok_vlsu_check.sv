@@ -59,8 +59,10 @@ module kok_vlsu_check
     input logic [         LINE_ADDR_W-1:0] store_push_line,
     input logic [          LINE_BYTES-1:0] store_push_bytes,
     input logic [            SQ_PTR_W-1:0] store_retire_ptr,
+    input logic                            store_retire,
     input logic [            SQ_PTR_W-1:0] store_drain_ptr,
     input logic                            store_skip,
+    input logic [            SQ_PTR_W-1:0] store_write_ptr,
     input logic [         LINE_ADDR_W-1:0] probe_line      [UNIT_LINES_PER_CYCLE],
     input logic [          LINE_BYTES-1:0] probe_bytes     [UNIT_LINES_PER_CYCLE],
     input logic                            probe_wait      [UNIT_LINES_PER_CYCLE],
@@ -192,17 +194,24 @@ module kok_vlsu_check
   // The properties of the store queue proof, over every store line held. A
   // load line that overlaps a held store line waits for it or a younger
   // one, and each held line is written exactly once, in queue order, within
-  // its own bytes, unless all its bytes were trimmed.
+  // its own bytes, unless all its bytes were trimmed. A segment line leaves
+  // from the output register after the drain pointer has passed it, so a
+  // write is matched to the queue position sent with it, and that position
+  // must be the oldest held line not yet written or skipped.
   logic [LINE_ADDR_W-1:0] held_line[STORE_QUEUE];
   logic [LINE_BYTES-1:0] held_bytes[STORE_QUEUE];
   logic [STORE_QUEUE-1:0] held_sent;
   logic [UNIT_LINES_PER_CYCLE-1:0] load_passes_store;
   logic [SQ_IDX_W-1:0] drain_idx;
   logic [SQ_IDX_W-1:0] retire_idx;
+  logic [SQ_IDX_W-1:0] write_idx;
   logic store_write;
+  logic unsent_found;
+  logic [SQ_PTR_W-1:0] oldest_unsent;
 
   assign drain_idx   = store_drain_ptr[SQ_IDX_W-1:0];
   assign retire_idx  = store_retire_ptr[SQ_IDX_W-1:0];
+  assign write_idx   = store_write_ptr[SQ_IDX_W-1:0];
   assign store_write = st_valid && st_ready;
 
   always_ff @(posedge clk) begin
@@ -216,8 +225,22 @@ module kok_vlsu_check
     if (rst) begin
       held_sent <= '0;
     end else begin
-      if (store_write || store_skip) held_sent[drain_idx] <= 1'b1;
+      if (store_write) held_sent[write_idx] <= 1'b1;
+      if (store_skip) held_sent[drain_idx] <= 1'b1;
       if (store_push) held_sent[store_push_ptr[SQ_IDX_W-1:0]] <= 1'b0;
+    end
+  end
+
+  // Oldest held line not yet written or skipped
+  always_comb begin
+    unsent_found  = 1'b0;
+    oldest_unsent = store_push_ptr;
+    for (int e = STORE_QUEUE - 1; e >= 0; e--) begin
+      if (SQ_PTR_W'(e) < store_push_ptr - store_retire_ptr
+          && !held_sent[SQ_IDX_W'(store_retire_ptr+SQ_PTR_W'(e))]) begin
+        unsent_found  = 1'b1;
+        oldest_unsent = store_retire_ptr + SQ_PTR_W'(e);
+      end
     end
   end
 
@@ -240,15 +263,17 @@ module kok_vlsu_check
 
   a_store_written_once :
   assert property (@(posedge clk) disable iff (rst)
-      store_write |-> !held_sent[drain_idx] && store_drain_ptr != store_push_ptr);
+      store_write |-> !held_sent[write_idx] && store_write_ptr != store_push_ptr
+      && (store_write_ptr - store_retire_ptr) <= (store_drain_ptr - store_retire_ptr));
 
   a_store_in_queue_order :
   assert property (@(posedge clk) disable iff (rst)
-      store_write |-> st_line == held_line[drain_idx] && (st_strb & ~held_bytes[drain_idx]) == '0);
+      store_write |-> unsent_found && store_write_ptr == oldest_unsent
+      && st_line == held_line[write_idx] && (st_strb & ~held_bytes[write_idx]) == '0);
 
   a_store_retires_written :
   assert property (@(posedge clk) disable iff (rst)
-      store_retire_ptr != store_drain_ptr |-> held_sent[retire_idx]);
+      store_retire |-> store_retire_ptr != store_drain_ptr && held_sent[retire_idx]);
 
   // LOAD WAIT BOUND
   // A taken tag waits for its line or for the cancel of a squash. The bound
@@ -344,8 +369,10 @@ bind kok_vlsu kok_vlsu_check u_vlsu_check (
     .store_push_line    (line[0].line),
     .store_push_bytes   (line[0].bytes),
     .store_retire_ptr   (u_stq.sq_retire),
+    .store_retire       (u_stq.retire),
     .store_drain_ptr    (u_stq.sq_drain),
     .store_skip         (u_stq.s_skip),
+    .store_write_ptr    (u_stq.st_ptr),
     .probe_line         (probe_line),
     .probe_bytes        (probe_bytes),
     .probe_wait         (probe_wait),

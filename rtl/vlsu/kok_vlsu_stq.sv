@@ -459,6 +459,7 @@ module kok_vlsu_stq
   // from flops.
   logic place_valid;
   logic place_last;  // last piece of its line
+  logic [SQ_PTR_W-1:0] place_ptr;
   logic [LINE_ADDR_W-1:0] place_line;
   logic [LANE_W-1:0] place_lane;
   logic [2:0] place_shift;
@@ -476,6 +477,7 @@ module kok_vlsu_stq
   logic [LINE_ADDR_W-1:0] out_line;
   logic [LINE_BITS-1:0] out_data;
   logic [LINE_BYTES-1:0] out_strb;
+  logic [SQ_PTR_W-1:0] out_ptr;
   logic out_fire;
 
   assign place_cut = 64'(seg_rd_data[64*place_lane+:64] >> (8 * place_shift));
@@ -518,6 +520,7 @@ module kok_vlsu_stq
   always_ff @(posedge clk) begin
     if (seg_issue) begin
       place_last   <= seg_rest == '0;
+      place_ptr    <= sq_drain;
       place_line   <= sq_rd_data.line;
       place_lane   <= LANE_W'(seg_offset >> 4);
       place_shift  <= seg_offset[2:0];
@@ -530,6 +533,7 @@ module kok_vlsu_stq
         out_line <= place_line;
         out_data <= merged_data;
         out_strb <= merged_strb;
+        out_ptr  <= place_ptr;
       end
     end
   end
@@ -538,6 +542,9 @@ module kok_vlsu_stq
   // Segment lines leave from the output register, and plain ones wait
   // until it and the assembly stage are empty, to keep program order.
   logic plain_valid;
+  // The drain pointer has passed a segment line by the time it leaves, so
+  // the queue position travels with the line for the bound checker.
+  logic [SQ_PTR_W-1:0] st_ptr;
 
   assign s_order_ok = loads_sent[s_idx];
   assign s_line_strb = sq_rd_data.element ? element_strb
@@ -549,6 +556,7 @@ module kok_vlsu_stq
   assign st_data = out_valid ? out_data
       : sq_rd_data.element ? element_data : s_data[LINE_BITS*sq_rd_data.index+:LINE_BITS];
   assign st_strb = out_valid ? out_strb : s_line_strb;
+  assign st_ptr = out_valid ? out_ptr : sq_drain;
   assign s_skip = s_segment ? seg_skip : (s_valid && s_entry_valid && (s_line_strb == '0));
   assign s_fire = s_segment ? (seg_issue && seg_rest == '0) : (plain_valid && st_ready);
   assign s_next = s_fire || s_skip;
