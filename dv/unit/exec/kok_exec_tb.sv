@@ -2122,10 +2122,14 @@ module kok_exec_tb;
   end
 
   // A micro-op selected after a squash never belongs to the squashed ones.
+  // One that takes a spread source (data SEW apart from SEW) may start two
+  // cycles late, so it can still start four cycles after a squash that
+  // followed its select.
   always @(negedge clk) begin
     for (int unsigned p = 0; p < INT_PIPES; p++) begin
       if (!rst && lane_cmd.pipe_cmd[p].valid && !lane_cmd.pipe_cmd[p].beat
-          && squashed_dst[lane_cmd.pipe_cmd[p].pdst] && cycle > squash_cycle + 2) begin
+          && squashed_dst[lane_cmd.pipe_cmd[p].pdst]
+          && cycle > squash_cycle + (lane_cmd.pipe_cmd[p].data_sew != lane_cmd.pipe_cmd[p].sew ? 4 : 2)) begin
         error($sformatf("squashed micro-op for p%0d started", lane_cmd.pipe_cmd[p].pdst));
       end
     end
