@@ -37,16 +37,18 @@ Kokanee is an out-of-order RISC-V vector unit for RVV 1.0 with the Zve64x subset
 | Line buffer | 32 lines | 8 lines |
 
 
-- The full block at its final unit boundaries on both builds: decode and sequencer, rename with checkpoints, a 32-entry reorder buffer with two commits per cycle, issue queues with chaining and a registered boundary to the lanes, lanes with four 2R1W banks each, the cross-lane unit, the load-store unit with a 16-entry micro-TLB, and the line buffer with its AXI4 master.
-- Memory instructions executed today, masked or not, at every EEW: unit-stride, strided (zero and negative strides), indexed ordered and unordered with index EEW 8 to 64 and any index EMUL (gathers and scatters), whole-register (legal with `vill` set), `vlm.v`/`vsm.v` and fault-only-first loads, and the segment forms of the unit-stride, fault-only-first, strided and indexed accesses at every field count (loads walk elements in segment order, and segment stores commit and drain in element ranges that fit half the store queue). Elements that straddle a line or a page are split, a fully masked access touches no memory, and indexed stores are performed in element order. Strided and indexed accesses generate four element addresses per cycle on the large build and one on the small build.
-- Arithmetic executed today, in every form at every SEW and LMUL: `vadd`, `vsub`, `vrsub`, logic, shifts, min and max, `vmerge`, `vmv.v.*`, `vadc`, `vsbc`, `vmadc`, `vmsbc`, every compare (mask results built as a renamed chain), the mask logical ops, `vid`, `vmv.s.x`, `vmv.x.s`, the saturating, averaging and scaling ops with all four rounding modes and `vxsat`, `vmul`, `vmulh*`, `vmacc`, `vnmsac`, `vmadd`, `vnmsub`, `vsmul`, `vdiv`, `vdivu`, `vrem`, `vremu`, the widening adds and subtracts `vwadd(u)` and `vwsub(u)` in their `.vv`, `.vx`, `.wv` and `.wx` forms, the widening multiplies and multiply-adds `vwmul(u, su)` and `vwmacc(u, su, us)`, and `vzext`/`vsext` with every factor. Narrow sources reach the pipes through the spread stage of the operand network, which takes two operands and serves both integer pipes and the multiply pipe. The lanes have one SIMD adder and one shifter per pipe, a three-stage multiply-accumulate pipe built from 17x17 multipliers, and an iterative divider with a fixed latency per SEW.
-- Cross-lane instructions executed today, in every form at every SEW and LMUL: `vrgather.vv/.vx/.vi` and `vrgatherei16` (indices past VLMAX give zero), `vslideup`, `vslidedown`, `vslide1up`, `vslide1down`, `vcompress`, every integer reduction including `vwredsum(u)` (a destination inside the source group is read from the pre-instruction map), `vcpop.m` and `vfirst.m` with their scalar results on the response port, `vmsbf`, `vmsif`, `vmsof`, `viota`, and the whole-register moves `vmv<nr>r.v` (legal with `vill` set). The issue unit streams each cross-lane micro-op's registers over the operand network into its engine and writes the engine's result back through reserved bank write slots.
-- The narrowing shifts and clips (`vnsrl`, `vnsra`, `vnclipu`, `vnclip`) are decoded and raise an illegal-instruction trap until they are built (see Known issues).
-- Precise traps for illegal instructions and for MMU page and access faults, with vstart and tval, per-instruction fault handling, squash of younger work and map restore, fault-only-first trimming, and a trap epoch on the dispatch port.
+- The full block at its final unit boundaries on both builds: decode and sequencer, rename with checkpoints, a 32-entry reorder buffer with two commits per cycle, issue queues with chaining and a registered boundary to the lanes, lanes with four 2R1W banks each, the cross-lane unit, the load-store unit with a 16-entry micro-TLB, and the line buffer with its AXI4 master. Every instruction class of Zve64x integer and fixed-point is built and enabled, and no class is switched off.
+- Registered boundaries around rename: rename holds a credit for every free reorder buffer entry and issue queue entry and sends each micro-op from an output register, the busy bits of the issue and cross-lane units, the cross-lane write grant and the squash all leave flops, so no path crosses three units in a cycle.
+- Memory instructions, masked or not, at every EEW: unit-stride, strided (zero and negative strides), indexed ordered and unordered with index EEW 8 to 64 and any index EMUL (gathers and scatters), whole-register (legal with `vill` set), `vlm.v`/`vsm.v` and fault-only-first loads, and the segment forms of the unit-stride, fault-only-first, strided and indexed accesses at every field count (loads walk elements in segment order, and segment stores commit and drain in element ranges that fit half the store queue). Elements that straddle a line or a page are split, a fully masked access touches no memory, and indexed stores are performed in element order. Strided and indexed accesses generate four element addresses per cycle on the large build and one on the small build.
+- Load data is written back out of order across micro-ops, and consecutive unit-stride registers that share a line send one request for it.
+- Arithmetic, in every form at every SEW and LMUL: `vadd`, `vsub`, `vrsub`, logic, shifts, min and max, `vmerge`, `vmv.v.*`, `vadc`, `vsbc`, `vmadc`, `vmsbc`, every compare (mask results built as a renamed chain), the mask logical ops, `vid`, `vmv.s.x`, `vmv.x.s`, the saturating, averaging and scaling ops with all four rounding modes and `vxsat`, `vmul`, `vmulh*`, `vmacc`, `vnmsac`, `vmadd`, `vnmsub`, `vsmul`, `vdiv`, `vdivu`, `vrem`, `vremu`, the widening adds and subtracts `vwadd(u)` and `vwsub(u)` in their `.vv`, `.vx`, `.wv` and `.wx` forms, the widening multiplies and multiply-adds `vwmul(u, su)` and `vwmacc(u, su, us)`, `vzext`/`vsext` with every factor, and the narrowing shifts and clips `vnsrl`, `vnsra`, `vnclipu` and `vnclip` in their `.wv`, `.wx` and `.wi` forms (each destination register is written by a pair of micro-ops, one per wide source register, and the narrow results are packed across lanes in the operand network). Narrow sources reach the pipes through the spread stage of the operand network. The lanes have one SIMD adder and one shifter per pipe, a three-stage multiply-accumulate pipe built from 17x17 multipliers, and an iterative divider with a fixed latency per SEW.
+- Whole-register moves `vmv1r.v` to `vmv8r.v` (legal with `vill` set) as lane-local copies in either integer pipe, one micro-op per register.
+- Cross-lane instructions, in every form at every SEW and LMUL: `vrgather.vv/.vx/.vi` and `vrgatherei16` (indices past VLMAX give zero), `vslideup`, `vslidedown`, `vslide1up`, `vslide1down`, `vcompress`, every integer reduction including `vwredsum(u)` (a destination inside the source group is read from the pre-instruction map), `vcpop.m` and `vfirst.m` with their scalar results on the response port, `vmsbf`, `vmsif`, `vmsof` and `viota`. The issue unit streams each cross-lane micro-op's registers over the operand network into its engine and writes the engine's result back through reserved bank write slots.
+- Precise traps for illegal instructions (among them the reserved overlaps of narrowing and widening) and for MMU page and access faults, with vstart and tval, per-instruction fault handling, squash of younger work and map restore, fault-only-first trimming, and a trap epoch on the dispatch port.
 - Memory ordering by byte mask against undrained stores, stores that never overtake older loads, store drain after commit at a line per cycle, and the line buffer's read/write ordering rules, model-checked with Rumur (`make model`, a message model and a cycle model of the lookup pipeline).
 - The reuse-managed line buffer: touch bitmaps, temporal bits (a line with no detection-table record becomes temporal at its second access in the tour, and a line the table marks temporal is installed temporal), a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, three ranked victim choices so that back-to-back fills never wait for a line just taken, and a four-entry wait buffer so a waiting load never holds back later ones.
 - AXI read and write error handling, the invalidate port, the status port with load and store pending flags, 16 counters and a four-slot trace port that never drops an event.
-- RAM wrappers that map every array above 4,096 bits onto the ASAP7 fakeregfile macros, with simulation models that behave as the macros do.
+- RAM wrappers that map every array above 4,096 bits onto the ASAP7 fakeregfile macros, the segment store images included. In the simulation models of the 1R1W wrapper, a read of the word written in the same cycle returns neither the old nor the new word, and a cover point counts such reads.
 - Register file zeroing after reset, with no port accepting a transfer before it ends.
 
 ## Using it
@@ -64,62 +66,61 @@ make synth BUILD=small SYNTH_TOP=kok_lane
 
 ## Measured results
 
-Targets come from the requirements. Every figure names the make target that measured it, at 40-cycle memory latency unless stated.
+Targets come from the requirements. Every figure names the make target that measured it, at 40-cycle memory latency and seed 1 unless stated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Two dependent LMUL=8, SEW=64 `vadd.vv`, first issue to last group written | 26 cycles | 21 cycles on both builds at the top level (27 from the first dispatch to idle, for information), 22 cycles in the execution-cluster testbench | `make test` (`chaining`, `unit-exec`) |
-| Hot-table hit rate from the second pass, at the line buffer's own port | 90% | 100% on both builds in every hot-table test, including whole gathers as the top-level program issues them (seed 1) | `make test` (`unit-lbuf`) |
-| Hot-table hit rate from the second pass, top level | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds (seed 1) | `make test` (`hot_table`) |
-| Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | large 0.861, small 0.232 (seed 1) | `make test` (`gather_rate`, region 20) |
-| The same with 4 KB pages, for information | none | large 0.125, small 0.115 | `make test` (`gather_rate`, region 21) |
-| Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 81.1%, small 47.3% (missed) | `make test` (`axpy`) |
-| Unit-stride load and store rates in the load-store unit | one line per cycle each (small: one beat, 0.25 lines) | large 1.000 and 1.000 lines per cycle, small 0.250 and 0.251 | `make test` (`unit-vlsu`) |
-| Cells and setup slack at 450 MHz, ASAP7 slow corner, before placement, per unit | 0 ps or more | large `kok_lane` 149,064 cells, −199 ps (missed; +183 ps on paths that start at a flop), large `kok_issue` 109,254 cells, +132 ps. On the RTL of the previous landing (small build): `kok_rob` 22,140 cells +560 ps, `kok_rename` 14,383 +360 ps, `kok_sequencer` 5,801 +672 ps, `kok_lane` 129,057 cells −125 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
-| Whole-design cells and setup slack, both builds | 0 ps or more | not measured (see Known issues) | `make synth` |
-| Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 98.5% of branches, 14 of 15 cover points (`c_trace_every_slot` cannot be hit, see Known issues) | `make coverage BUILD=small` |
-| Line and branch coverage, large build | the same | not measured | `make coverage BUILD=large` |
-| `.ci/run` time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | not measured on this code. The small build's CI step used 45.7 processor minutes (`make lint elab coverage BUILD=small`, two jobs, empty `ccache`), and the whole script is estimated at about 134 processor minutes (see the flow document) | `.ci/run` |
+| Two dependent LMUL=8, SEW=64 `vadd.vv`, first issue to last group written | 26 cycles | 21 cycles on both builds at the top level, 22 cycles in the execution-cluster testbench | `make test` (`chaining`, `unit-exec`) |
+| `vmv8r.v`, first issue to last register written | no more than an LMUL=8 `vadd.vv` | 13 cycles against 13 on both builds | `make test` (`whole_move_rate`, regions 4 and 3) |
+| Hot-table hit rate from the second pass, top level | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds | `make test` (`hot_table`, regions 22 and 23) |
+| Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | large 0.858, small 0.221 | `make test` (`gather_rate`, region 20) |
+| The same with 4 KB pages, for information | none | large 0.125, small 0.118 | `make test` (`gather_rate`, region 21) |
+| Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 79.6%, small 75.2% (both missed) | `make test` (`axpy`) |
+| Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | small build without the lanes and the cross-lane unit: 492,225 cells, 64,404 um2, +126.8 ps worst. The lanes, the cross-lane unit and the large build were not synthesized whole | `make synth BUILD=small` |
+| The same, single units | 0 ps or more | large `kok_lane` 159,928 cells, −289 ps (missed, the spread operand ports into the multiply pipe's product register, +168 ps on paths that start at a flop). Small `kok_rename` 15,532 cells +627 ps, small `kok_rob` 20,962 cells +607 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
+| Line and branch coverage, small build | 90% each, and every cover point | COVERAGE_FIGURE | `make coverage BUILD=small` |
+| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | CI_FIGURE | `.ci/run` |
 
-`make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 153 runs on the small build, and 99 on the large build, which keeps one configuration of each program and runs the other 54 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. `make formal BUILD=small` passes its nine checks: the FIFO proof (unbounded), the MSHR proof (bounded at depth 16), their cover runs, the FIFO harness in Verilator, and three deliberate test bugs, each written into a copy of a design file and caught. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
+`make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: RUN_COUNTS. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
 ## Known issues
 
 One list holds failing tests, missed or unmeasured targets, features not yet built and weaknesses found so far.
 
 Features not yet built:
-- Load data written back out of order across micro-ops, and a single request for a line that consecutive unit-stride registers share. Both were built and passed `unit-vlsu` and the memory programs of their own tree, but they were backed out of this landing because, together with segment accesses and the other changes, the `gather` program hung on the small build (no response for 200,000 cycles, after about 2,670 instructions). The load-store unit still writes load data back in micro-op order.
-- The narrowing shifts and clips (`vnsrl`, `vnsra`, `vnclipu`, `vnclip`). The lane datapaths compute them, but the four-beat micro-op that reads two source registers and the pack of the results are not built, so `ENABLE_NARROW` is off and they trap.
-- The `pnr` target. There is no rename or progress proof in `make formal`.
+- The `pnr` target, the gate-level checks and the large build's whole-block synthesis.
 
 Failing tests, listed in `dv/tests/known_failing.list`:
-- Programs that use narrowing shifts or clips (`widen_narrow`, `widen_all`, `rgen_widen_*`, `fixed_point`, `rgen_fixed_*`, `vxsat_read`). Their other instructions are covered by `widen_forms`, `fixed_single` and `rgen_saturate_*`.
-- `axpy` on the small build: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
+- `axpy` on both builds: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
 
 Targets not yet met or not measured:
-- axpy reaches 47.3% of the read-port bound on the small build, where a register is half a 64-byte line and unit-stride loads read every line twice. With the line sharing described above it reached 72.5%, and rename then waited for a free physical register in about a quarter of the cycles.
-- Synthesis. Neither build has been synthesized whole: the small run was stopped after 33 minutes at 13.2 GB, before technology mapping, on a machine whose memory was exhausted, and the large run was not started. Units were synthesized alone instead, and only the lane and the issue unit on the current RTL. The large `kok_vlsu` and `kok_lbuf` runs were stopped in mapping after 55 minutes, so the MSHR and tag CAMs, victim ranking, the micro-TLB and the new load queue paths are not timed, nor the widening logic of the issue unit and the spread stage.
-- `make synth BUILD=large` cannot pass the flow's memory check today. The segment store images in `kok_vlsu_stq` (eight fields of two 512-bit beats) are inferred as one 8 x 1,024-bit memory, over the 4,096-bit limit, because the send stage reads every field at once. The small build's 2,048 bits pass.
-- The lane fails setup on paths from the spread stage's ports into the fixed-point result register: −199 ps on the large build (`spread_valid`) and −100 ps (`spread_b`). In the block they start at flops of `kok_xlu_spread`, and a lane-local select decoded from the command is the planned fix. The earlier −47 ps path from the mask fragment port now has +521 ps.
-- Three paths cross three units in one cycle, which the requirements forbid: the reorder buffer's squash through the issue unit's write grant into the cross-lane unit, the cross-lane unit's busy flag through the issue unit's busy register check into rename, and the ready signals of the reorder buffer and issue unit through rename's fire into the reorder buffer, issue unit and sequencer. Outputs that are not driven from a flop or one short level of logic are listed in the microarchitecture document.
+- axpy reaches 75.2% of the read-port bound on the small build. Each unit-stride store register is half a line there and is written as its own half-line write, so the stores need as many write beats as the loads need read beats, and rename waits for free registers in about a fifth of the cycles. Of two attempts, raising the writes awaiting B from 8 to 16 brought it from 72.5% to 76.1% in the load-store unit's own tree, and releasing store data and load registers earlier gained nothing. Merging the two half-line writes in the store queue is the next step. The large build reached 81.1% before this landing and now reaches 79.6%; which of the registered rename boundary, the out-of-order write-back and the shared lines costs the difference is not traced.
+- Synthesis. `make synth BUILD=small` synthesized every unit except the lanes and the cross-lane unit, whose runs stopped at a 6 GB address-space limit in Yosys's optimization loop and were not repeated with more. The block timed with those two as black boxes meets 450 MHz on every timed path, and paths through the lanes and the cross-lane unit are not timed. `make synth BUILD=large` has not been run with the hierarchical flow. A Yosys read of the large build with the flow's frontend settings and memory report finds no memory over 4,096 bits outside the macros.
+- The large lane fails setup at −289 ps on paths from the spread operand ports into the multiply pipe's product register. The lane now decodes its own spread select from the pipe command, so the old −199 ps path into the fixed-point result register is gone, but the new worst path was not analysed.
+- The issue unit and the cross-lane unit were not synthesized alone after their credit, busy and grant registers were added, and the narrowing pack in the operand network is not timed.
 - Hold and the fast corner are not measured.
 - The cover point `c_trace_every_slot` (four line-buffer trace events in one cycle) cannot be hit. `kok_lbuf` holds a store hit back in any cycle that takes a load hit, so at most three trace slots are valid at once. It is listed in `dv/coverage/known_missed.list` and does not fail `make coverage`. The large build's coverage is not measured.
-- CI time. `.ci/run` has not been timed on this code, on two cores or on eight. Only the small build's step was measured, at 45.7 processor minutes. The large build's step, the mutants and the proofs are estimated at about 88 processor minutes together, so the whole script should need about 67 minutes of two fully used cores. That is under the 75-minute limit if the estimate holds, but over the 115 processor minutes planned for headroom. The mutant builds recompile about half of a large testbench, because Verilator groups a testbench into two evaluation and two set-up compile units.
+- CI time on 8 cores is not measured on this code (see the CI row above).
 
 Weaknesses:
-- The mutant rows M005 and M033 are waived on reasoning, not proved equivalent with eqy or mcy, and the two waivers allowed are used up.
-- Segment stores drain one micro-op at a time through one buffer of eight register images and walk one element part per cycle.
+- The mutant rows M005 and M033 are waived on reasoning, and the two waivers allowed are used up. eqy proved neither: M005 differs only in age-matrix bits that are never read and PDR did not finish, and M033's port difference is unused only at the level of the whole load-store unit. `make mutants` does not run the waived rows.
+- The rename conservation proof is bounded at depth 7 and the store-queue proof at depth 12. The store-queue proof covers unit-stride whole-register stores only, so segment and element stores are checked by the simulation assertions alone, and store data by the top-level tests. The wait-buffer bound counts replays of other entries (at most five), not cycles, and no proof bounds how long an MSHR waiter waits behind other MSHR waiters.
+- The restructured send stage of the store queue (segment images in a RAM wrapper, read one piece per cycle, lines sent from an output register) was not reviewed by a reviewer outside its design.
+- The register file banks (`kok_ram_2r1w`, flops on both builds) return the old word on a read of a row written in the same cycle. The execution-cluster testbench reads a row while rewriting it with the same data.
+- No test aims a squash at the cycles around the start of a shared line's second reader, and only the directed test `shared_line_released_by_squash` releases a shared line by a squash.
+- The load queue (`kok_vlsu_ldq`) is about 800 lines, past the 600-line guide for splitting a module.
+- Every micro-op reaches the reorder buffer and the issue unit a cycle after rename, so responses come a cycle later (the step-mode `xlu_reduce` run takes 2.4% more cycles on the small build).
+- The lane index is a port tied off at the top, so each lane carries logic for any index in its v0 bit selects, element numbers and write-data slices. Its cost is not measured.
+- Segment stores walk one element part per cycle, and the send stage reads one piece per cycle from the segment images.
 - The line buffer keeps at least 7 of its 32 lines nontemporal while misses stream, so a hot table of more than 24 lines loses lines. The value 7 was chosen by reasoning. A fill still waits a cycle when both choices are busy or held. The lookup-pipeline model leaves out the nontemporal minimum and the one-cycle hold, and does not check starvation.
-- Each cross-lane engine holds one micro-op and returns one result at a time, so a whole-register move runs at about one register per ten cycles (`vmv8r.v` about 80 cycles). `vmv.x.s` takes about 7 cycles from select to its result, up from 3. Squashed cross-lane work drains instead of being dropped, and no assertion bounds the wait of a stream beat or result write.
-- Extensions run only in the ALU pipe, at most one every other cycle, and the timing of the spread stage is not measured.
+- Each cross-lane engine holds one micro-op and returns one result at a time. `vmv.x.s` takes about 7 cycles from select to its result. Squashed cross-lane work drains instead of being dropped, and no assertion bounds the wait of a stream beat or result write.
+- Extensions run only in the ALU pipe, at most one every other cycle.
 - A fresh line touched by two requests of one stream, such as a gather of consecutive elements, becomes temporal although it never returns, and leaves the temporal set only by aging.
-- Segment loads read their index registers again for every field. The load-store unit now enters an index register at any byte offset and keeps four element slots per element, which only `unit-vlsu` has exercised outside segments, besides the top-level memory programs.
-- The multiply queue is in order, so a divide holds back multiplies behind it for up to about 150 cycles, and divides are not flushed on a squash (they finish and then free their registers). The queue holds eight micro-ops, which widens the busy-register OR of the issue unit, and that path is not timed.
-- The issue unit's starvation assertion `a_oldest_leaves` allows 24 cycles, up from 16, since the bank slot table grew from 6 to 10 offsets.
+- Segment loads read their index registers again for every field.
+- The multiply queue is in order, so a divide holds back multiplies behind it for up to about 150 cycles, and divides are not flushed on a squash (they finish and then free their registers).
+- The issue unit's starvation assertion `a_oldest_leaves` allows 24 cycles.
 - A fully masked indexed micro-op still reads its index registers, and a fully masked unit-stride instruction takes about 17 cycles.
 - A store hit and a load hit in one cycle cost the store a cycle.
 - The every-line-pinned condition cannot be reached from the ports, so its no-allocate delivery is covered by an assertion only.
-- The RAM wrapper model returns the old word on a read of the word written in the same cycle, which the macros' liberty views do not state, and no assertion covers that collision.
-- The sequencer has a test-only parameter, `ALL_CLASSES`, that passes every legal instruction so the decode of classes not yet enabled can be tested.
 - The lane datapath reference package was written from RVV 1.0 by the same designer as the datapaths, so a mistake in the spread and pack conventions they share would not show. Top-level programs check the same operations against Spike.
 - The harness waits for every older vector memory instruction before a scalar store, not only overlapping ones. By default it also dispatches instructions that use a scalar result before the response arrives, taking the value from Spike's log; `--scalar-wait` models a core that waits.
