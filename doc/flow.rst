@@ -156,39 +156,34 @@ empty ``ccache``, used 2,740 processor seconds (45.7 minutes) by
      - 369 s
      - 13%
 
-The other steps were not measured on this code, and neither was the whole
-script. Our estimate for the whole script is about 134 processor minutes,
-made up as follows:
+The whole script was timed once, pinned to two cores with ``taskset -c
+0,1`` in a fresh clone with an empty home folder, while the other six cores
+ran other simulations for part of the large build's step:
 
-- ``make lint test elab BUILD=large``, about 45 minutes. This is about 49
-  minutes estimated for the step without the narrowing, whole-register
-  move, load order and queue stress programs, plus about 4 minutes for
-  their 16 lines, less what leaves the step: the 54 lines marked
-  ``@small`` (44% of the top-level run time on the small build, about 8
-  minutes at twice the small build's run time), ``unit-lanedp`` (about 2
-  minutes) and half of the random loops of ``unit-seq`` and ``unit-vlsu``
-  (about 2 minutes).
-- ``make lint elab coverage BUILD=small``, 45.7 minutes as measured above.
-- ``make mutants BUILD=small``, about 36 minutes. With the coverage step's
-  models in ``ccache``, the baseline build of ``unit-rename_rob`` compiled
-  nothing and its mutant ``M003`` took 35 processor seconds with its
-  baseline (``dv/mutants/run.py --build small --ids M003``). The ``unit-exec``
-  mutant ``M009`` took 108 s of wall time to build, against 294 s for a
-  build that found almost nothing in the cache, and its run stopped at the
-  first failed assertion within 2 s. The seven rows of ``unit-exec`` and
-  ``unit-lbuf`` with their baselines took 664 processor seconds (the same
-  command with their seven ids), of which
-  about 250 s went into a ``unit-exec`` baseline build that missed the
-  cache because its testbench differed from the cached one, which does not
-  happen in CI. The 21 rows of ``unit-seq``, ``unit-vlsu`` and
-  ``unit-rename_rob`` were not run, and are estimated at about 1,750 s from
-  the cost of a row of a testbench of their size.
-- ``make formal BUILD=small``, about 7 minutes.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
 
-At two cores this is about 67 minutes of wall time if both cores are kept
-busy, which the serial parts of each step prevent, so the two-core time
-must be measured with ``.ci/run`` under ``taskset -c 0,1`` before it is
-relied on.
+   * - Step
+     - Wall time on two cores
+   * - ``make lint test elab BUILD=large``
+     - 33 min 1 s
+   * - ``make lint elab coverage BUILD=small``
+     - 25 min 18 s
+   * - ``make mutants BUILD=small``
+     - still running after 22 min
+   * - ``make formal BUILD=small``
+     - not reached
+   * - whole script
+     - more than 80 min
+
+The script is over its two-core limit. The large build's step ran on a
+testbench that failed one check of ``unit-exec`` (a squash window that a
+later testbench change widened for micro-ops with a spread source), and the
+mutant step ran without the ``unit-exec`` baseline for the same reason, so
+both would take a little longer on the current code. The script was not
+timed on eight cores. The next cuts are the mutant step, which builds every
+testbench of the table again, and the large build's unit testbenches.
 
 Lint
 ----
@@ -376,7 +371,9 @@ repeated. A later draw only appends rows and skips lines already in the
 table. The first draw was 30 rows with seed 1. Three rows (``M011``,
 ``M012`` and ``M029``) left the table because the rewrite of their units
 removed their lines, and draws with seed 2 (``M031``, ``M032``) and seed 3
-(``M033``) replaced them, each committed before its first run.
+(``M033``) replaced them, each committed before its first run. Four more
+rows (``M008``, ``M015``, ``M023`` and ``M026``) left when the narrowing work
+rewrote their lines, and have not been replaced yet.
 
 .. list-table::
    :header-rows: 1

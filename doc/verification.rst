@@ -605,11 +605,15 @@ target that measured each.
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 rows, drawn with ``shuf`` over
+The table ``dv/mutants/mutants.tsv`` holds 26 rows, drawn with ``shuf`` over
 the RTL of every unit and committed before their first run. Each row names a
 unit testbench as its catching test. Every unit has joined, so ``make
 mutants`` runs every row that is not waived, each on a copy of the
 repository.
+
+Four rows (``M008``, ``M015``, ``M023`` and ``M026``) left the table
+because the narrowing work rewrote their lines in the sequencer, so a draw
+of four more rows is due.
 
 Every row that is not waived is killed by its catching test. The rows of
 ``unit-exec`` were run again with the CI length of that testbench and are
