@@ -93,6 +93,10 @@ def sby_options(sby, task):
 
 
 def run_sby(root, sby, task, prefix):
+    # Two tasks of one proof under one prefix share SymbiYosys's status
+    # database, and run side by side they can fail to open it, so each task
+    # gets its own folder.
+    Path(prefix).parent.mkdir(parents=True, exist_ok=True)
     command = ["sby", "-f", "--prefix", str(prefix), sby, task]
     try:
         result = subprocess.run(command, cwd=root, capture_output=True, text=True, timeout=TIMEOUT,
@@ -170,7 +174,7 @@ def main():
     for name in names:
         proof = PROOFS[name]
         for task in proof["tasks"]:
-            checks.append(("proof", name, task, pool.submit(run_sby, root, proof["sby"], task, out / name)))
+            checks.append(("proof", name, task, pool.submit(run_sby, root, proof["sby"], task, out / task / name)))
 
     # SIMULATION OF THE SAME PROPERTIES
         if proof["simulate"]:
