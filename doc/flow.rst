@@ -171,17 +171,17 @@ ran other simulations for part of the large build's step:
    * - ``make lint elab coverage BUILD=small``
      - 25 min 18 s
    * - ``make mutants BUILD=small``
-     - still running after 22 min
+     - 23 min 13 s
    * - ``make formal BUILD=small``
-     - not reached
+     - 2 min 19 s
    * - whole script
-     - more than 80 min
+     - 83 min 51 s
 
 The script is over its two-core limit. The large build's step ran on a
 testbench that failed one check of ``unit-exec`` (a squash window that a
 later testbench change widened for micro-ops with a spread source), and the
-mutant step ran without the ``unit-exec`` baseline for the same reason, so
-both would take a little longer on the current code. The script was not
+mutant step ran its two ``unit-exec`` rows without a baseline for the same
+reason, so both would take a little longer on the current code. The script was not
 timed on eight cores. The next cuts are the mutant step, which builds every
 testbench of the table again, and the large build's unit testbenches.
 

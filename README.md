@@ -79,7 +79,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | small build without the lanes and the cross-lane unit: 492,225 cells, 64,404 um2, +126.8 ps worst. The lanes, the cross-lane unit and the large build were not synthesized whole | `make synth BUILD=small` |
 | The same, single units | 0 ps or more | large `kok_lane` 159,928 cells, −289 ps (missed, the spread operand ports into the multiply pipe's product register, +168 ps on paths that start at a flop). Small `kok_rename` 15,532 cells +627 ps, small `kok_rob` 20,962 cells +607 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.5% of lines and 98.5% of branches, 15 of 16 cover points (`c_trace_every_slot` cannot be hit, see Known issues) | `make coverage BUILD=small` |
-| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: pinned to two cores in a fresh clone, the large build's step took 33 min 1 s, the small build's step 25 min 18 s, and the mutant step was still running after 22 minutes, so the whole script needs more than 80 minutes. Not timed on 8 cores | `.ci/run` |
+| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: pinned to two cores in a fresh clone, the large build's step took 33 min 1 s, the small build's step 25 min 18 s, the mutants 23 min 13 s and the proofs 2 min 19 s, 83 min 51 s in all. Not timed on 8 cores | `.ci/run` |
 
 `make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 155 runs on the small build, and 100 on the large build, which keeps one configuration of each program and runs the other 55 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 26 rows: 24 killed and two waived, each with its reason. Four rows left the table when their lines were rewritten, and a new draw of four is due. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
@@ -101,7 +101,7 @@ Targets not yet met or not measured:
 - The issue unit and the cross-lane unit were not synthesized alone after their credit, busy and grant registers were added, and the narrowing pack in the operand network is not timed.
 - Hold and the fast corner are not measured.
 - The cover point `c_trace_every_slot` (four line-buffer trace events in one cycle) cannot be hit. `kok_lbuf` holds a store hit back in any cycle that takes a load hit, so at most three trace slots are valid at once. It is listed in `dv/coverage/known_missed.list` and does not fail `make coverage`. The large build's coverage is not measured.
-- CI time. `.ci/run` needs more than 80 minutes pinned to two cores, over the 75-minute limit, and it was not timed on 8 cores (see the CI row above and the flow document). The mutant step and the large build's unit testbenches are the next cuts.
+- CI time. `.ci/run` took 83 min 51 s pinned to two cores, over the 75-minute limit, and it was not timed on 8 cores (see the CI row above and the flow document). The mutant step and the large build's unit testbenches are the next cuts.
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, and the two waivers allowed are used up. eqy proved neither: M005 differs only in age-matrix bits that are never read and PDR did not finish, and M033's port difference is unused only at the level of the whole load-store unit. `make mutants` does not run the waived rows.
