@@ -405,8 +405,12 @@ files, and ``test`` otherwise. It can be changed by hand before the table is
 first run.
 
 ``make mutants`` copies the working tree to ``build/$(BUILD)/mutants/repoN``,
-one copy per job (``MUTANT_JOBS``, 1 unless set). Each catching test first
-runs once without a mutant in a copy, and it must pass. Each mutant is then
+one copy per job (``MUTANT_JOBS``, 1 unless set). Where ``make coverage`` of
+the same build has left its testbench models, they are copied into each copy
+with their times kept, so make finds them up to date and the unmutated runs
+build nothing. A model whose sources changed after ``make coverage`` is built
+again. Each catching test first runs once without a mutant in a copy, and it
+must pass. Each mutant is then
 written into a copy, checked with ``slang``, built, run and taken out again.
 Rows of the slowest tests start first, and each job takes the next row when
 it is free. A waived or equivalent row is not run, because its mutant is
@@ -417,8 +421,8 @@ The testbenches are built with the coverage flags of ``make coverage``
 (``COVERAGE_VERILATOR_FLAGS``), so that ``ccache`` holds every file of the
 unmutated models once the small build's coverage step has run, and they
 write their coverage data under ``build/$(BUILD)/mutants/coverage``. They
-run at their soak length (``SOAK`` set), at which every row of the table
-was killed, so a shorter CI length never lets a row survive.
+run at their ``make test`` length (``SOAK`` is cleared), and every row that
+the table marks killed must be killed at that length.
 
 A unit testbench target ``unit-<name>`` has a companion ``unit-<name>-build``
 that only builds its models, so the build and the run of a mutant are

@@ -26,23 +26,24 @@ BUILD_LIMIT = float(os.environ.get("BUILD_TIMEOUT", "2700"))
 def test_environment(work, out):
     """The environment of every build and run in one copy.
 
-    Each testbench runs at its soak length (SOAK), at which every row of the
-    table was killed, and stops at its first failing test or bench. The
-    models are built with the Verilator flags of make coverage, so a mutant
-    build finds in ccache every file of the instrumented build that CI has
-    just compiled, and compiles only the C++ that its change touches. The
-    coverage helper then needs a folder for its data files.
+    Each testbench runs at its make test length and stops at its first
+    failing test or bench. The models are built with the Verilator flags of
+    make coverage, so a mutant build finds in ccache every file of the
+    instrumented build that CI has just compiled, and compiles only the C++
+    that its change touches. The coverage helper then needs a folder for its
+    data files.
     """
     helper = work / "dv" / "coverage" / "coverage_file.cpp"
     data = out / "coverage"
     data.mkdir(parents=True, exist_ok=True)
-    return dict(
+    environment = dict(
         os.environ,
         UNIT_STOP_AT_FAILURE="1",
-        SOAK="1",
         COVERAGE_VERILATOR_FLAGS=f"--coverage-line --coverage-user {helper}",
         KOK_COVERAGE_DIR=str(data),
     )
+    environment.pop("SOAK", None)
+    return environment
 
 
 # Verilator and make print these only when a build stops, never when a
@@ -71,6 +72,25 @@ def copy_repository(root, work):
             if Path(folder) == root and name in ("build", "tests", ".git")
         ],
     )
+
+
+def reuse_coverage_models(root, work, build, tests):
+    """Copy the unmutated testbench models of make coverage into a copy.
+
+    They were built from the same sources with the same flags, and copies
+    keep their times, so make finds them up to date and the baselines run
+    without a build. A source that changed after make coverage is newer than
+    its model, which is then built again.
+    """
+    source = root / "build" / build / "coverage" / "repo" / "build" / build
+    copied = []
+    for test in tests:
+        folder = source / test
+        if test.startswith("unit-") and folder.is_dir():
+            shutil.copytree(folder, work / "build" / build / test, symlinks=True,
+                            dirs_exist_ok=True)
+            copied.append(test)
+    return copied
 
 
 def run_make(work, target, build, seed, log, timeout, env=None):
@@ -220,13 +240,17 @@ def main():
             (work / "build" / args.build).mkdir(parents=True, exist_ok=True)
         logs.mkdir(parents=True, exist_ok=True)
         envs = [test_environment(work, out) for work in works]
+        tests = sorted({row["test"] for row in to_run})
+        for work in works:
+            reused = reuse_coverage_models(root, work, args.build, tests)
+        if reused:
+            print(f"mutants: models of make coverage reused for {' '.join(reused)}")
 
         clean_parse, parse_log = parses(works[0], args.build)
         if not clean_parse:
             problems.append(f"slang rejects the unmutated design:\n{parse_log}")
 
         # Every catching test must pass on an unmutated copy first.
-        tests = sorted({row["test"] for row in to_run})
         baseline = {}
 
         # The clean run sets each test's run limit. Its model builds also fill
