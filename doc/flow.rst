@@ -111,6 +111,8 @@ per step and compiled with care:
   into two evaluation units and two set-up units, so a change in one
   module can recompile about half of a large testbench.
 - ``unit-seq`` builds and runs its three testbenches side by side.
+- The mutant step copies the coverage step's testbench models, so it builds
+  a testbench only for a mutant.
 
 CI time
 ~~~~~~~
@@ -177,13 +179,23 @@ ran other simulations for part of the large build's step:
    * - whole script
      - 83 min 51 s
 
-The script is over its two-core limit. The large build's step ran on a
-testbench that failed one check of ``unit-exec`` (a squash window that a
-later testbench change widened for micro-ops with a spread source), and the
-mutant step ran its two ``unit-exec`` rows without a baseline for the same
-reason, so both would take a little longer on the current code. The script was not
-timed on eight cores. The next cuts are the mutant step, which builds every
-testbench of the table again, and the large build's unit testbenches.
+These times were taken before the cuts below, and the script has not been
+timed on two cores or on eight cores since. The large build's step then ran
+on a testbench that failed one check of ``unit-exec``, and the mutant step
+ran its two ``unit-exec`` rows without a baseline for the same reason.
+
+In that run the longest jobs were the large build's ``unit-exec`` (900 s),
+the mutant step's unmutated run of ``unit-seq`` at soak length (344 s), and
+the unmutated builds of the mutant step, which built again every testbench
+that the coverage step had just built. We cut them as follows:
+
+- The large build runs shorter random loops of ``unit-exec``, ``unit-seq``
+  and ``unit-vlsu`` in ``make test``, and the small build a shorter loop of
+  ``unit-seq``. ``make soak`` keeps the full lengths. The verification
+  document gives the lengths.
+- The mutants run each testbench at its ``make test`` length, and their
+  unmutated runs take the testbench models of the coverage step (see
+  Mutants below).
 
 Lint
 ----
