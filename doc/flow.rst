@@ -189,9 +189,8 @@ the mutant step's unmutated run of ``unit-seq`` at soak length (344 s), and
 the unmutated builds of the mutant step, which built again every testbench
 that the coverage step had just built. We cut them as follows:
 
-- The large build runs shorter random loops of ``unit-exec``, ``unit-seq``
-  and ``unit-vlsu`` in ``make test``, and the small build a shorter loop of
-  ``unit-seq``. ``make soak`` keeps the full lengths. The verification
+- The large build runs a shorter random loop of ``unit-exec`` in ``make
+  test``, and ``make soak`` keeps the full length. The verification
   document gives the lengths.
 - The mutants run each testbench at its ``make test`` length, and their
   unmutated runs take the testbench models of the coverage step (see

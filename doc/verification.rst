@@ -525,33 +525,22 @@ unit's checker modules bound, started from random initial state
      - the self-test and the replay of every program (see Reference model)
 
 Three testbenches run shorter random loops in ``make test`` than in ``make
-soak``, and shorter still on the large build, where their models are slowest:
+soak``:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24 24
+- ``unit-exec`` runs 4,000 random instructions in the small build's ``make
+  test``, 1,200 in the large build's, where it is the longest job, and
+  12,000 in ``make soak``.
+- ``unit-seq`` runs half of its random decodes and random sequencer cycles
+  in ``make test`` (``+random_percent=50``), which is 100,000 decodes in
+  each of its three decode tests and 35,000 random sequencer cycles, and all
+  of them in ``make soak``. A quarter is too short, because the sequencer
+  testbench requires ten legal accesses of every access class, and with
+  seed 1 on the small build it then sees only nine whole-register accesses
+  with ``vill`` set.
+- ``unit-vlsu`` runs half of each random program in ``make test``, and the
+  whole program in ``make soak``.
 
-   * - Testbench
-     - ``make test``, small
-     - ``make test``, large
-     - ``make soak``
-   * - ``unit-exec`` random instructions (``+instructions``)
-     - 4,000
-     - 1,200
-     - 12,000
-   * - ``unit-seq`` random decodes and sequencer cycles
-       (``+random_percent``)
-     - 25%
-     - 20%
-     - 100%
-   * - ``unit-vlsu`` random programs (``+random_percent``)
-     - 50%
-     - 25%
-     - 100%
-
-At 100% ``unit-seq`` runs 200,000 decodes in each of its three decode tests
-and 70,000 random sequencer cycles. The mutants run on the small build at
-its ``make test`` lengths.
+The mutants run on the small build at its ``make test`` lengths.
 
 The other testbenches run the same length in both. ``unit-lanedp`` runs in
 ``make test`` on the small build only, because the lane datapaths and
@@ -587,12 +576,10 @@ It runs every unit testbench at its full length and the lines of
   The small build runs all of them in CI
 - ``unit-lanedp`` on the large build
 - ``unit-seq`` with all of its random decodes and sequencer cycles, and
-  ``unit-vlsu`` with its whole random programs, four and two times their
-  length in the small build's ``make test``
-- on the large build, ``unit-exec`` with 12,000 random instructions,
-  ``unit-seq`` with all of its random decodes and cycles, and ``unit-vlsu``
-  with its whole random programs, which are ten, five and four times their
-  length in the large build's ``make test``
+  ``unit-vlsu`` with its whole random programs, twice their length in
+  ``make test``
+- on the large build, ``unit-exec`` with 12,000 random instructions, ten
+  times its length in the large build's ``make test``
 
 A line moves from ``tests.list`` to ``soak.list`` only while CI keeps a run
 of the same program, or of the same generator in the same configuration.

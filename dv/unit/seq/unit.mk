@@ -9,9 +9,9 @@ SEQ_RTL := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv -f rtl/common/sour
 SEQ_TB := dv/unit/seq/seq_ref_pkg.sv dv/unit/seq/seq_stim_pkg.sv
 SEQ_RENAME_RTL := rtl/rename/kok_rename.sv rtl/rob/kok_rob.sv rtl/rename/kok_rename_check.sv \
 	rtl/rob/kok_rob_check.sv
-# CI runs a quarter of the random decodes and random sequencer cycles on the
-# small build and a fifth on the large build, make soak all of them.
-SEQ_RANDOM_PERCENT := $(if $(SOAK),100,$(if $(filter large,$(BUILD)),20,25))
+# CI runs half of the random decodes and random sequencer cycles, make soak
+# all of them.
+SEQ_RANDOM_PERCENT := $(if $(SOAK),100,50)
 SEQ_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED) +random_percent=$(SEQ_RANDOM_PERCENT)
 
 # BENCHES

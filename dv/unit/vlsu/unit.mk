@@ -26,9 +26,8 @@ $(UNIT_VLSU_DIR)/kok_vlsu_tb: $(UNIT_VLSU_DEPS)
 
 unit-vlsu-build: $(UNIT_VLSU_DIR)/kok_vlsu_tb
 
-# CI runs half of each random program on the small build and a quarter on
-# the large build, make soak all of it.
-UNIT_VLSU_RANDOM_PERCENT := $(if $(SOAK),100,$(if $(filter large,$(BUILD)),25,50))
+# CI runs half of each random program, make soak all of it.
+UNIT_VLSU_RANDOM_PERCENT := $(if $(SOAK),100,50)
 
 unit-vlsu: unit-vlsu-build
 	$(UNIT_VLSU_DIR)/kok_vlsu_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
