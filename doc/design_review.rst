@@ -31,7 +31,7 @@ Plan review
      - A divide's destination is released by a younger register move before the divide writes it, reallocated, and then overwritten by the late divide.
      - Data corruption
      - A released register returns to the free list only after its producer has written it or was squashed.
-     - ``unit-rename_rob`` random test with random busy bits, the issue checker assertions ``a_not_ready_early`` and ``a_div_busy_to_write`` with random divides and squashes in ``unit-exec``. and the top-level ``reg_reuse`` program
+     - ``unit-rename_rob`` random test with random busy bits, the issue checker assertions ``a_not_ready_early`` and ``a_div_busy_to_write`` with random divides and squashes in ``unit-exec``, and the top-level ``reg_reuse`` program
    * - 4
      - ``vredsum.vs v9,v8,v1`` at LMUL 8 reads its own partial sum as source v9.
      - Data corruption
@@ -96,7 +96,7 @@ Plan review
      - ALU, fixed-point, multiply-accumulate, load write-back and store data together need every bank port.
      - Minor
      - None needed for a target. The issue unit delays a micro-op by a cycle on a bank conflict.
-     - ``unit-exec`` every-pipe-busy phase (5 cycles on the small build and 8 on the large build with every pipe issuing)
+     - ``unit-exec`` every-pipe-busy phase, which fails unless the ALU, fixed-point and multiply pipes and both load-store ports of the register file are all active in some cycle (11 such cycles on the small build)
    * - #
      - Failing case
      - Severity
@@ -286,7 +286,7 @@ These cases were found while the units were built, by their own tests, assertion
      - A stream of fills installs two lines in three cycles, because the first victim choice for the next fill is the line just taken and both choices are then often busy. The large build's gather stops at 0.657 elements per cycle.
      - Target
      - The three best victims are ranked and the next pair leaves out the line the fill takes this cycle.
-     - Top-level ``gather_rate`` region 20 on the large build, the line-buffer assertion that a fill never takes the line installed the cycle before, and the lookup model's consecutive-install cover
+     - Top-level ``gather_rate`` region 20 on the large build, the line-buffer assertion ``a_victim_not_last_fill``, and the lookup model's consecutive-install cover in ``make model``
    * - 48
      - With fills at one per cycle, a buffer full of stale temporal lines locks out a new hot table (``hot_table_aged`` 0% on the large build).
      - Target
@@ -306,7 +306,7 @@ These cases were found while the units were built, by their own tests, assertion
      - With unit-stride loads sharing their lines, the small build's ``gather`` program stops after about 2,670 instructions. A fill's first and second victim choices match the addresses left in the empty lookup and store registers, both count as busy, and the fill and every response behind it wait forever.
      - Deadlock
      - Only a request present in the lookup or store stage makes its line busy.
-     - ``unit-lbuf`` test fill_beside_idle_registers (hangs on the design before the fix), top-level ``gather`` on the small build at seed 1, and the load-store checker's bound on the wait of every load tag
+     - ``unit-lbuf`` test fill_beside_idle_registers (hangs on the design before the fix), top-level ``gather`` on the small build at seed 1, and the load-store checker's bound on the wait of every load tag (``a_load_tag_freed_in_bound``)
    * - 52
      - ``vnsrl.wi v8, v16, 1`` at LMUL 2 is four micro-ops in two pairs. Rename kept the chain of the first pair open after its second micro-op mapped v8, so the first micro-op of the second pair read the first pair's chain register as old vd instead of v9.
      - Data corruption
