@@ -96,7 +96,7 @@ Plan review
      - ALU, fixed-point, multiply-accumulate, load write-back and store data together need every bank port.
      - Minor
      - None needed for a target. The issue unit delays a micro-op by a cycle on a bank conflict.
-     - ``unit-exec`` every-pipe-busy phase, which fails unless the ALU, fixed-point and multiply pipes and both load-store ports of the register file are all active in some cycle (11 such cycles on the small build)
+     - ``unit-exec`` every-pipe-busy phase, which fails unless the ALU, fixed-point and multiply pipes and both load-store ports of the register file are all active in some cycle (11 such cycles on the small build and 7 on the large build)
    * - #
      - Failing case
      - Severity
