@@ -56,10 +56,12 @@ elab:
 
 # TESTS
 # A testbench named in SOAK_ONLY_UNITS_<build> runs in make soak on that
-# build, and in make test only when TESTS names it.
+# build, and in make test only when TESTS names it or ALL_UNITS is set (make
+# coverage sets it).
+ALL_UNITS ?=
 test:
 	+@BUILD='$(BUILD)' SEED='$(SEED)' TESTS='$(TESTS)' MAKE='$(MAKE)' \
-	  UNITS='$(if $(TESTS),$(UNITS),$(filter-out $(SOAK_ONLY_UNITS_$(BUILD)),$(UNITS)))' \
+	  UNITS='$(if $(TESTS)$(ALL_UNITS),$(UNITS),$(filter-out $(SOAK_ONLY_UNITS_$(BUILD)),$(UNITS)))' \
 	  scripts/run_tests.sh
 
 # SOAK

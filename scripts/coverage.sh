@@ -26,9 +26,10 @@ export BUILD_TIMEOUT=${BUILD_TIMEOUT:-5400}
 export COVERAGE_VERILATOR_FLAGS="--coverage-line --coverage-user $helper"
 export COVERAGE_SIM_FLAGS="--coverage-line --coverage-user $helper $work/dv/coverage/kok_cover.sv"
 # The test verdict of this run stands for make test of the build, so CI
-# runs the small build's tests once, instrumented.
-echo "coverage: make test BUILD=$BUILD SEED=$SEED in $work"
-(cd "$work" && TEST_JOBS=$TEST_JOBS "$MAKE" --no-print-directory test BUILD="$BUILD" SEED="$SEED") \
+# runs the small build's tests once, instrumented. Every unit testbench
+# runs, also those that make test of the build leaves to make soak.
+echo "coverage: make test BUILD=$BUILD SEED=$SEED ALL_UNITS=1 in $work"
+(cd "$work" && TEST_JOBS=$TEST_JOBS "$MAKE" --no-print-directory test BUILD="$BUILD" SEED="$SEED" ALL_UNITS=1) \
   2>&1 | tee "$out/test.log"
 test_status=${PIPESTATUS[0]}
 

@@ -17,10 +17,12 @@ $(EXEC_TB_DIR)/Vkok_exec_tb: $(EXEC_TB_DEPS)
 
 unit-exec-build: $(EXEC_TB_DIR)/Vkok_exec_tb
 
-# CI runs a third of the random instructions on the small build and a tenth
-# on the large build, where this testbench is the longest job of make test.
-# make soak runs all of them.
-EXEC_TB_INSTRUCTIONS := $(if $(SOAK),12000,$(if $(filter large,$(BUILD)),1200,4000))
+# CI runs a third of the random instructions, make soak all of them. The
+# large build runs this testbench in make soak only, because its model build
+# is the longest job of that build's make test, and the top-level programs
+# run every lane of the large build against Spike.
+EXEC_TB_INSTRUCTIONS := $(if $(SOAK),12000,4000)
+SOAK_ONLY_UNITS_large += exec
 
 unit-exec: unit-exec-build
 	$(EXEC_TB_DIR)/Vkok_exec_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \

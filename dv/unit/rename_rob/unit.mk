@@ -8,6 +8,10 @@ RENAME_ROB_SRCS  := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv \
 		rtl/rename/checks.f rtl/rob/checks.f) \
 	dv/unit/rename_rob/kok_rename_rob_tb.sv
 
+# Rename and the reorder buffer differ between the builds only in their
+# sizes, so the large build runs this testbench in make soak only.
+SOAK_ONLY_UNITS_large += rename_rob
+
 .PHONY: unit-rename_rob unit-rename_rob-build
 unit-rename_rob-build: $(RENAME_ROB_DIR)/Vkok_rename_rob_tb
 

@@ -12,6 +12,10 @@ SEQ_RENAME_RTL := rtl/rename/kok_rename.sv rtl/rob/kok_rob.sv rtl/rename/kok_ren
 # CI runs half of the random decodes and random sequencer cycles, make soak
 # all of them.
 SEQ_RANDOM_PERCENT := $(if $(SOAK),100,50)
+# The sequencer differs between the builds only in its sizes, which the
+# large build's top-level programs exercise, so that build runs this
+# testbench in make soak only.
+SOAK_ONLY_UNITS_large += seq
 SEQ_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED) +random_percent=$(SEQ_RANDOM_PERCENT)
 
 # BENCHES
