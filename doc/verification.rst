@@ -220,7 +220,7 @@ Options
      - Print up to 20 errors instead of stopping at the first
    * - ``--vcd F``
      - none
-     - Waveform file
+     - Waveform file, from a model built with ``make sim SIM_TRACE=1`` (remove ``build/<build>/kok_sim`` first)
    * - ``--stats``
      - off
      - Print counters, cycles, elements per cycle, tour classes and register comparisons

@@ -121,7 +121,9 @@ class Harness {
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkok_vpu> top_;
+#if VM_TRACE
   std::unique_ptr<VerilatedVcdC> vcd_;
+#endif
 
   unsigned vlenb_;
   CommitLog log_;

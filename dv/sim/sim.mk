@@ -29,6 +29,9 @@ SIM_SPIKE_FLAGS = --isa=rv64im_zicsr_zve64x_zvl$(call sim_param,VLEN)b -l --log-
 # build job, so the jobs follow the cores, or the test runner's job count.
 SIM_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SIM_JOBS ?= $(shell nproc)
+# Waveform tracing (kok_sim --vcd) is built in only with SIM_TRACE=1,
+# because its code is about a sixth of the model's C++.
+SIM_TRACE ?=
 
 .PHONY: sim
 
@@ -38,7 +41,7 @@ $(SIM_BIN): $(SIM_SOURCES) $(SIM_HEADERS) $(SIM_RTL) $(SIM_TB) dv/sim/sim.mk
 	@mkdir -p $(SIM_DIR)
 	@test -n "$(call sim_param,VLEN)" || { echo "sim: no VLEN in $(SIM_CFG)"; exit 1; }
 	verilator --cc --exe --build --build-jobs $(SIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module kok_vpu --assert --trace $(COVERAGE_SIM_FLAGS) \
+	  --top-module kok_vpu --assert $(if $(SIM_TRACE),--trace) $(COVERAGE_SIM_FLAGS) \
 	  --x-assign unique --x-initial unique \
 	  --Mdir $(SIM_OBJ) -o $(abspath $(SIM_BIN)) \
 	  -f rtl/$(BUILD).f -f rtl/checks.f $(SIM_TB) \
