@@ -73,6 +73,8 @@ module kok_lbuf
 );
 
   localparam int unsigned IDX_W = $clog2(BUFFER_LINES);
+  localparam int unsigned LINE_BANKS = 2;  // line data banks, by the low index bits
+  localparam int unsigned BANK_W = $clog2(LINE_BANKS);
   localparam int unsigned WAIT_ENTRIES = 4;
   localparam int unsigned WAIT_W = $clog2(WAIT_ENTRIES);
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -323,11 +325,15 @@ module kok_lbuf
   assign store_blocked = mshr_store_blocked || wait_store_blocked
       || (skid_load_valid && skid_load.line == store.line)
       || (look_valid && look.line == store.line);
-  // A store hit reads its line in the next cycle, which a load hit taken now
-  // also needs. The load wins, and the lookup stage then holds for a cycle,
-  // so a run of hits never starves the stores.
+  // A store hit reads its line in the next cycle, as does a load hit taken
+  // now. On lines of one bank the load wins, and the lookup stage then holds
+  // for a cycle, so a run of hits never starves the stores.
+  logic bank_conflict;
+
+  assign bank_conflict = line_store_hit && load_take
+      && line_store_idx[BANK_W-1:0] == line_load_idx[BANK_W-1:0];
   assign store_go = store_valid && !store_blocked && write_ready && !fill_starved_q
-      && !(line_store_hit && load_take);
+      && !bank_conflict;
   assign store_take = store_go && line_store_hit;
 
   // words written by the store, for its touch bits
@@ -460,7 +466,7 @@ module kok_lbuf
       deliver_starved_q <= deliver_valid && !deliver_sent && hit_rsp_valid;
       fill_starved_q <= deliver_valid && deliver_install && !install_cancel && merge_valid;
       store_starved_q   <= store_valid && !store_blocked && write_ready && !fill_starved_q
-          && line_store_hit && load_take;
+          && bank_conflict;
     end
   end
 
@@ -524,7 +530,9 @@ module kok_lbuf
   );
 
   // LINE DATA
-  kok_lbuf_data u_data (
+  kok_lbuf_data #(
+      .LINE_BANKS(LINE_BANKS)
+  ) u_data (
       .clk        (clk),
       .rst        (rst),
       .read_valid (read_valid),

@@ -2,7 +2,8 @@
 module kok_lbuf_check
   import kok_pkg::*;
 #(
-    parameter int unsigned WAIT_ENTRIES = 4
+    parameter int unsigned WAIT_ENTRIES = 4,
+    parameter int unsigned BANK_W       = 1
 ) (
     input logic clk,
     input logic rst,
@@ -32,6 +33,13 @@ module kok_lbuf_check
     input logic                  axi_rready,
     input logic [  AXI_ID_W-1:0] axi_rid,
     input logic                  axi_rlast,
+
+    input logic                   load_take,
+    input logic [     BANK_W-1:0] load_bank,
+    input logic [LINE_ADDR_W-1:0] load_line,
+    input logic                   store_take,
+    input logic [     BANK_W-1:0] store_bank,
+    input logic [LINE_ADDR_W-1:0] store_line,
 
     input logic fill_take,
     input logic fill_pinned,
@@ -264,6 +272,17 @@ module kok_lbuf_check
   a_trace_lines_distinct :
   assert property (@(posedge clk) disable iff (rst) !trace_same_line);
 
+  // HITS
+  // A load hit and a store hit share a cycle only on distinct lines in
+  // different banks, because each bank has one read port.
+  a_hits_in_two_banks :
+  assert property (@(posedge clk) disable iff (rst)
+      load_take && store_take |-> load_bank != store_bank);
+
+  a_hits_on_two_lines :
+  assert property (@(posedge clk) disable iff (rst)
+      load_take && store_take |-> load_line != store_line);
+
   // FILLS
   a_no_errored_allocation :
   assert property (@(posedge clk) disable iff (rst) fill_take |-> !deliver_error);
@@ -334,7 +353,8 @@ module kok_lbuf_check
 endmodule
 
 bind kok_lbuf kok_lbuf_check #(
-    .WAIT_ENTRIES(WAIT_ENTRIES)
+    .WAIT_ENTRIES(WAIT_ENTRIES),
+    .BANK_W      (BANK_W)
 ) u_lbuf_check (
     .clk            (clk),
     .rst            (rst),
@@ -362,6 +382,12 @@ bind kok_lbuf kok_lbuf_check #(
     .axi_rready     (axi_rready),
     .axi_rid        (axi_rid),
     .axi_rlast      (axi_rlast),
+    .load_take      (load_take),
+    .load_bank      (line_load_idx[BANK_W-1:0]),
+    .load_line      (look.line),
+    .store_take     (store_take),
+    .store_bank     (line_store_idx[BANK_W-1:0]),
+    .store_line     (store.line),
     .fill_take      (fill_take),
     .fill_pinned    (fill_pinned),
     .install_left   (install_left),

@@ -1,8 +1,11 @@
-// Line data RAM of the line buffer with the read-modify-write path of store updates.
+// Banked line data RAM of the line buffer with the read-modify-write path of store updates.
 module kok_lbuf_data
   import kok_pkg::*;
 #(
-    localparam int unsigned IDX_W = $clog2(BUFFER_LINES)
+    parameter int unsigned LINE_BANKS = 2,
+    localparam int unsigned IDX_W = $clog2(BUFFER_LINES),
+    localparam int unsigned BANK_W = $clog2(LINE_BANKS),
+    localparam int unsigned BANK_LINES = BUFFER_LINES / LINE_BANKS
 ) (
     input logic clk,
     input logic rst,
@@ -87,23 +90,47 @@ module kok_lbuf_data
     end
   end
 
-  assign read_data = ram_data;
+  // LINE BANKS
+  // Lines are split over two banks by the low index bit. Each bank has one
+  // read and one write port and no byte enables. A hit read and a store
+  // fetch share a bank's read port, and merged stores and fills share its
+  // write port, each pair arbitrated by the caller.
+  logic [LINE_BANKS-1:0][LINE_BITS-1:0] bank_data;
+  logic [    BANK_W-1:0]                read_bank;  // bank of the hit read
+  logic [    BANK_W-1:0]                read_bank_q;
 
-  // LINE RAM
-  // The macro has one read and one write port and no byte enables. Hits
-  // and store fetches share the read port, and merged stores and fills
-  // share the write port, each pair arbitrated by the caller.
-  kok_ram_1r1w #(
-      .WIDTH(LINE_BITS),
-      .DEPTH(BUFFER_LINES)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (read_valid || fetch_valid),
-      .rd_addr(fetch_valid ? fetch_idx : read_idx),
-      .rd_data(ram_data),
-      .wr_en  (merge_valid || fill_take),
-      .wr_addr(merge_valid ? merge_idx : fill_idx),
-      .wr_data(merge_valid ? merged : fill_data)
-  );
+  assign read_bank = read_idx[BANK_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (read_valid) read_bank_q <= read_bank;
+  end
+
+  for (genvar b = 0; b < LINE_BANKS; b++) begin : g_bank
+    logic fetch_here;
+    logic read_here;
+    logic merge_here;
+    logic fill_here;
+
+    assign fetch_here = fetch_valid && fetch_idx[BANK_W-1:0] == BANK_W'(b);
+    assign read_here  = read_valid && read_bank == BANK_W'(b);
+    assign merge_here = merge_valid && merge_idx[BANK_W-1:0] == BANK_W'(b);
+    assign fill_here  = fill_take && fill_idx[BANK_W-1:0] == BANK_W'(b);
+
+    kok_ram_1r1w #(
+        .WIDTH(LINE_BITS),
+        .DEPTH(BANK_LINES)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (read_here || fetch_here),
+        .rd_addr(fetch_here ? fetch_idx[IDX_W-1:BANK_W] : read_idx[IDX_W-1:BANK_W]),
+        .rd_data(bank_data[b]),
+        .wr_en  (merge_here || fill_here),
+        .wr_addr(merge_here ? merge_idx[IDX_W-1:BANK_W] : fill_idx[IDX_W-1:BANK_W]),
+        .wr_data(merge_here ? merged : fill_data)
+    );
+  end
+
+  assign read_data = bank_data[read_bank_q];
+  assign ram_data  = bank_data[merge_idx[BANK_W-1:0]];
 
 endmodule

@@ -57,6 +57,13 @@ module kok_lbuf_lines_check
       victim_idx
   ));
 
+  // A read pins its line for one cycle and a store update for two, and a
+  // load hit and a store hit never take one line in the same cycle.
+  for (genvar i = 0; i < BUFFER_LINES; i++) begin : g_pin
+    a_pin_at_most_two :
+    assert property (@(posedge clk) disable iff (rst) pin[i] != 2'd3);
+  end
+
   a_pin_no_underflow :
   assert property (@(posedge clk) disable iff (rst)
       read_done && update_done && read_idx == update_idx |-> pin[read_idx] == 2'd2);
