@@ -416,3 +416,38 @@ Out-of-order load write-back and shared lines change the load path, so their pla
      - Data corruption
      - None needed. Those micro-ops have no line, the out-of-order path takes only micro-ops with a line, and in-order write-back finishes them, copy and ``done`` included, before the reporting micro-op.
      - Assertion ``a_report_after_early_entries``, ``unit-vlsu`` tests faults and random_early_writeback_faults
+
+Review of the banked line data
+------------------------------
+
+The plan that splits the line data into two banks, so that a load hit and a store hit on different banks go in one cycle, was worked through case by case before it was built. The rows below are the cases that would fail without a rule of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 68
+     - A load hit on line index 2 and a store hit on index 4 are taken in one cycle. Both read bank 0 in the next cycle, and either the hit response or the merge gets the other line.
+     - Data corruption
+     - A store hit waits when a load hit of the same bank is taken, and the lookup stage holds for the next cycle, as before the split.
+     - ``unit-lbuf`` test bank_pairs (one-bank rounds must be traced a cycle apart), assertions ``a_one_read`` and ``a_hits_in_two_banks`` in every unit and top-level run
+   * - 69
+     - A hit read of bank 0 and a store fetch of bank 1 return in the same cycle. A data select taken from the index of the current cycle would give the response the store's line.
+     - Data corruption
+     - The response selects the bank registered in the read cycle, and the merge selects the bank of its own registered index.
+     - ``unit-lbuf`` test bank_pairs (the two-bank rounds check the hit data and the merged line), and every load data compare of ``unit-lbuf`` and the top-level programs
+   * - 70
+     - A store hit merges line B in cycle T+2, and a load hit of B reads it in the same cycle, which the 1R1W wrapper leaves undefined.
+     - Data corruption
+     - None needed. A store enters the outstanding-write table when it goes, and a load of its line steps aside until the write's acknowledge, so the load reads B two cycles after the merge at the earliest.
+     - ``unit-lbuf`` test store_then_load
+   * - 71
+     - A fill installs into the line that a load hit or store fetch of the other bank pair reads in that cycle.
+     - Data corruption
+     - None needed. A line being read or fetched is busy for the victim check, now also asserted (``a_fill_not_read``).
+     - ``unit-lbuf`` tests every_slot and pin_pressure, and the assertion in every run

@@ -231,7 +231,7 @@ In ``kok_ram_1r1w`` the data of a read of the word written in the same cycle is 
    * - Reorder buffer scalar results (``u_rob.u_scalar_ram``)
      - a cross-lane result written to the entry that becomes the head
      - the written word is bypassed
-   * - Line data (``u_lbuf.u_data.u_ram``)
+   * - Line data (``u_lbuf.u_data.g_bank[*].u_ram``)
      - a store fetches its line while the store ahead of it writes the merged line
      - the store merges onto the previous store's written line
    * - Every other array
@@ -281,16 +281,16 @@ We use the register file macros rather than the one-port ``fakeram``, because ev
      - 32 x 512
      - ``fakeregfile_32x46``
      - 12
-   * - Line data
-     - ``u_lbuf.u_data.u_ram``
+   * - Line data, two banks
+     - ``u_lbuf.u_data.g_bank[*].u_ram``
      - large
-     - 32 x 512
+     - 2 x (16 x 512)
      - ``fakeregfile_32x46``
-     - 12
+     - 24
 
 Note that the 48 MSHRs leave 16 words of each 64-word macro unused. The small build's load-queue slots take 46-bit columns (552 bits for 512) because 32 words match the queue exactly, at about half the area of eight 64-word macros.
 
-The line data has one read and one write port like every other large array. A store that hits a held line reads the whole line, merges its own bytes and writes the line back two cycles later, because no ASAP7 macro has a write mask. Every other array holds 4,096 bits or fewer and stays in flops. On the small build these include the line data (8 x 512) and the segment store images (32 x 128), and on both builds the register file banks (32 rows of 64 bits on the large build).
+The line data is split into two banks by the low bit of the line index, so that a load hit and a store hit on lines of different banks are read in the same cycle. Each bank has one read and one write port like every other large array. A store that hits a held line reads the whole line, merges its own bytes and writes the line back two cycles later, because no ASAP7 macro has a write mask. On the large build each bank of 16 lines takes twelve 32-word macros with half their words unused, so the line data takes 24 macros instead of 12. From the macro's LEF size (6.08 by 16.8 um, 102 um2) that is 2,451 um2 of macro area against 1,226 um2 for one array. Every other array holds 4,096 bits or fewer and stays in flops. On the small build these include the two line data banks (4 x 512 each) and the segment store images (32 x 128), and on both builds the register file banks (32 rows of 64 bits on the large build).
 
 The assertions in ``kok_ram_check`` are bound to every wrapper instance in the top-level tests. From the second cycle on, they require every enabled address to be below the wrapper's depth, which a macro with more words than the array would not catch. The cover point ``c_read_write_collision`` counts the same-word reads and writes of every read port.
 

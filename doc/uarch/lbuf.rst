@@ -82,7 +82,7 @@ A load line request is accepted into a skid register or straight into the lookup
    * - Response
      - The hit data goes out on ``rsp``.
 
-A hit is answered two cycles after its lookup. Hits own the response port. When a fill could not send because of a hit, the lookup stage holds for one cycle, so a run of hits never starves the fills. The lookup stage also holds for one cycle after a store hit lost the line RAM read port to a load hit (see Store path).
+A hit is answered two cycles after its lookup. Hits own the response port. When a fill could not send because of a hit, the lookup stage holds for one cycle, so a run of hits never starves the fills. The lookup stage also holds for one cycle after a store hit lost its bank's read port to a load hit (see Store path).
 
 Wait buffer
 -----------
@@ -120,13 +120,15 @@ The line is then updated in place through two stages, because the line RAM has n
    * - Stage
      - Work
    * - Store
-     - Lookup, touch and recency update, and the pin. A store hit may go only when no load hit is taken in the same cycle, because both need the RAM read port in the next cycle.
+     - Lookup, touch and recency update, and the pin. A store hit may go in the cycle of a load hit only when the two lines are in different banks, because both read their bank in the next cycle.
    * - Fetch
      - The store reads its line from the RAM.
    * - Merge
      - The store bytes are merged over the line and the whole line is written back, and the pin is released.
 
-A store that fetches its line in the cycle the previous store writes the same line reads the old word, so its merge takes the line from the previous store's merge register instead. The merge write has the RAM write port ahead of a fill install. A fill that loses the port holds the store stage for a cycle.
+The line data is split into two banks by the low bit of the line index, each with its own read and write port (see RAMs). A hit and a store fetch both read their bank exactly one cycle after they are taken, so only a load hit and a store hit taken in the same cycle can meet on a bank's read port. Such a pair reads side by side when the lines are in different banks. When they are in the same bank, the load hit goes, the store waits a cycle, and the lookup stage then holds for a cycle, so the store cannot be starved by a run of hits.
+
+A store that fetches its line in the cycle the previous store writes the same line reads the old word, so its merge takes the line from the previous store's merge register instead. The merge write goes ahead of a fill install. A fill waits for a merge in either bank, although the other bank's write port is free, to keep the victim index off the install decision. A fill that waits holds the store stage for a cycle.
 
 Every write uses AWID 0, so B responses arrive in order. An entry leaves the outstanding-write table one cycle after its B, in the same cycle as ``ack_valid``. A write error therefore still holds back reads of the line until the line has been invalidated.
 
@@ -150,7 +152,9 @@ Ordering
      - Free order. Both wait for the same condition, and either may be replayed first.
    * - Store merge and fill install in the same cycle
      - The merge has the write port. The fill waits, and the store stage holds for one cycle after that.
-   * - Load hit and store hit in the same cycle
+   * - Load hit and store hit in the same cycle, lines in different banks
+     - Both go. They are never on the same line, because a store waits while the lookup stage holds a request of its line.
+   * - Load hit and store hit in the same cycle, lines in the same bank
      - The load hit goes. The store waits a cycle, and the lookup stage then holds for a cycle.
    * - Hit and fill victim on the same line index in one cycle
      - The fill takes its second choice, or waits a cycle if that is also busy. Only an indexed load in the lookup stage or a store in the store stage makes its line busy. The stage registers keep their last address while empty, and a line installed since may match it.
@@ -209,10 +213,10 @@ Arrays over 4,096 bits sit in the RAM wrapper ``kok_ram_1r1w``, which behaves as
      - Large
      - Small
      - Kept in
-   * - Line data
-     - 32 x 512 bits
-     - 8 x 512 bits
-     - ``kok_ram_1r1w``. Hits and store fetches share the read port, and store merges and fill installs share the write port. Store bytes are merged by read-modify-write, so no byte mask is needed. A one-port macro would make every store merge stall a hit read, and a copy per read port would double the largest array, so the 1R1W macro is used.
+   * - Line data, two banks
+     - 2 x (16 x 512 bits)
+     - 2 x (4 x 512 bits)
+     - ``kok_ram_1r1w`` per bank, lines of even index in bank 0 and of odd index in bank 1. In each bank, hits and store fetches share the read port, and store merges and fill installs share the write port. Store bytes are merged by read-modify-write, so no byte mask is needed. A one-port macro would make every store merge stall a hit read, and a copy per read port would double the largest array, so 1R1W banks are used.
    * - Fill data, one array per beat
      - 1 x (48 x 512 bits)
      - 4 x (16 x 128 bits)
@@ -222,7 +226,9 @@ Arrays over 4,096 bits sit in the RAM wrapper ``kok_ram_1r1w``, which behaves as
      - under 4,096 bits each
      - flops, because they are searched or updated every cycle
 
-The line data of the small build is exactly 4,096 bits, which the flow keeps in flops. It still goes through the same wrapper, so both builds have the same read-modify-write path and the same timing.
+The banks of the small build hold 2,048 bits each, which the wrapper keeps in flops. They still go through the same wrapper, so both builds have the same read-modify-write path and the same timing. On the large build each bank of 16 lines sits on twelve 32-word ``fakeregfile_32x46`` macros with half their words unused, 24 macros in all against 12 for one array. We accept the area because the smallest macro has 32 words.
+
+The hit response takes the bank named by a flop set in the read cycle, and the merge takes the bank of its own index, so both select from registered state.
 
 Invalidation
 ------------
@@ -305,15 +311,16 @@ The events below are exact and feed the counters.
 Verification
 ------------
 
-The bound checkers (``kok_lbuf_check``, ``kok_lbuf_lines_check``, ``kok_lbuf_mshr_check``, ``kok_lbuf_wait_check``, ``kok_lbuf_data_check``) assert quiet ports during reset, AR, AW and W stability, one outstanding read per ID, R only for outstanding IDs, BID 0, no AR to a line with a write awaiting B and no AW to a line with a read outstanding, acknowledgements only for accepted stores, no install from an errored fill, no line held twice, pins held by every read, fetch and merge, no pinned victim, and a completion queue that never overflows. The following were added with the wait buffer, the trace slots and the line RAM.
+The bound checkers (``kok_lbuf_check``, ``kok_lbuf_lines_check``, ``kok_lbuf_mshr_check``, ``kok_lbuf_wait_check``, ``kok_lbuf_data_check``) assert quiet ports during reset, AR, AW and W stability, one outstanding read per ID, R only for outstanding IDs, BID 0, no AR to a line with a write awaiting B and no AW to a line with a read outstanding, acknowledgements only for accepted stores, no install from an errored fill, no line held twice, pins held by every read, fetch and merge, no pinned victim, and a completion queue that never overflows. The following were added with the wait buffer, the trace slots and the line RAM banks.
 
 - Every accepted load is in the skid register, the lookup stage or the wait buffer until the lookup stage finishes it (``a_loads_conserved``), so none is lost or doubled by stepping aside.
 - A new request parks only into a free slot, a replay returns only to its own slot, at most one replay is in flight, and a request woken by the last write of its line never finds another write of it when replayed (``a_wake_exact``).
 - The number of valid lines always equals the traced allocations less the traced evictions (``a_trace_balanced``), and the slots of one cycle name distinct lines.
-- The line RAM never gets two reads or two writes in one cycle.
+- A line RAM bank never gets two reads in one cycle, the banks together never get two writes in one cycle (``a_one_read``, ``a_one_write``), and a fill never writes a line being read or fetched.
+- A load hit and a store hit taken in one cycle are on different lines and in different banks (``a_hits_in_two_banks``, ``a_hits_on_two_lines``), and no pin count reaches three.
 - A fill without a candidate line finishes its install in that cycle.
 
-The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit does and has its own AXI memory with set latency, random backpressure on every channel, out-of-order R across IDs, beat interleaving on the small build, and injected SLVERR on R and B. Expected load data is taken from the memory model when the request is generated, and every word a request touches is compared. Error responses are accepted only for a line whose fill had an error. B errors must match in order, and every injected error must appear once on ``bus_error_valid``. The testbench follows every tour on the trace port, fails on an event outside a tour, on a second allocation of a held line and on touch bits lost within a tour, and at the end of every test compares the traced allocations, hits and evictions with the event counts. The tests run on fixed seeds.
+The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit does and has its own AXI memory with set latency, random backpressure on every channel, out-of-order R across IDs, beat interleaving on the small build, and injected SLVERR on R and B. Expected load data is taken from the memory model when the request is generated, and every word a request touches is compared. Error responses are accepted only for a line whose fill had an error. B errors must match in order, and every injected error must appear once on ``bus_error_valid``. The testbench follows every tour on the trace port, fails on an event outside a tour, on a second allocation of a held line and on touch bits lost within a tour. A traced load hit must be answered in the next cycle by a request of that line, and a traced store hit must belong to an open store of that line whose words it shows. At the end of every test compares the traced allocations, hits and evictions with the event counts. The tests run on fixed seeds.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +363,14 @@ The unit testbench (``make unit-lbuf``) drives the ports as the load-store unit 
      - A load of line A waits for a 40-cycle write of A while a stream of 28 requests (three hits to every bypass load, one per cycle) goes to other lines. The stream is run once without the waiting load and once with it, with R in order, and every stream request must be accepted and answered in the same cycle both times.
    * - ``trace_stress``
      - Loads, stores and invalidations on twice the buffer size at 1 to 8 cycles of latency, so that hits, store hits, fills and drops meet in one cycle. All lines are then invalidated, and every tour must have closed in one of NTNS, NTS, TNS and TS.
+   * - ``bank_pairs``
+     - A store hit and a load hit offered together on two held lines, 12 rounds on lines of different banks and 12 on one bank, with every line invalidated in the cycle of the load hit in every other pair of rounds. The hits must be traced in the same cycle on different banks and a cycle apart on one bank, where the invalidation leaves the delayed store without a hit, with the touch and temporal bits of the round's own accesses, and a later load must read the testbench's own merge of the store
+   * - ``store_then_load``
+     - A load of a line in the cycle after a store hit of it. The load must step aside, be answered after the store's acknowledge, and return the merged line
+   * - ``reset_in_bank_pair``
+     - A reset in the cycle that reads one line for a load hit and fetches another for a store hit, with the memory of the hit line changed during the reset. Both lines must then come from memory
+   * - ``every_slot``
+     - Loads and stores on twice the buffer size, half of them on a hot set of one buffer's worth, at 1 to 6 cycles of latency. At least one cycle must carry an eviction, an allocation, a load hit and a store hit at once
    * - ``histogram``
      - Gather, add and scatter of every word of a table of half the buffer once, in random order. Each table line must end its tour as TS, and every store must count as a hit.
    * - ``hot_table_aged``
@@ -419,6 +434,7 @@ Limitations
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
 - A fill whose two choices are both in use by a hit or a store update in the install cycle waits a cycle instead of taking the third candidate. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. A fill also waits for a cycle when its only choices are temporal lines held after a nontemporal install. Over the four hot-table tests of ``make unit-lbuf`` (seed 1), fills waited 0 times on the large build and 4 times on the small one. The ``pin_pressure`` test, which hits and updates twice the buffer at short latency, had 2 cycles without a usable victim on the large build and 16 on the small one.
 - During a stream of misses the pool minimum leaves temporal lines at most 25 of the 32 lines of the large build. A larger hot table gathered alongside sparse misses loses its least recently used lines to the pool.
+- A fill waits for a store merge in either bank, although the merge leaves the other bank's write port free. Letting the fill into the other bank would put the victim index on the install decision, which already feeds the line state, the recency matrix and the trace, and it would change the fill rules of the hot-table and gather figures.
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
-- A store hit and a load hit in the same cycle cost the store one cycle and the lookup stage one cycle, because they share the line RAM read port.
+- A store hit and a load hit on lines of the same bank in one cycle cost the store one cycle and the lookup stage one cycle, because they share the bank's read port. Which bank a line gets is left to the victim choice, so about half of such pairs meet in one bank.
 - The testbench accepts an error response for a request whose line had an errored fill within the 2,000 cycles before the request. It does not tie the response to the exact fill.

@@ -96,8 +96,8 @@ module kok_lbuf_data
   // fetch share a bank's read port, and merged stores and fills share its
   // write port, each pair arbitrated by the caller.
   logic [LINE_BANKS-1:0][LINE_BITS-1:0] bank_data;
-  logic [    BANK_W-1:0]                read_bank;  // bank of the hit read
-  logic [    BANK_W-1:0]                read_bank_q;
+  logic [BANK_W-1:0] read_bank;  // bank of the hit read
+  logic [BANK_W-1:0] read_bank_q;  // no reset, used only under the response valid
 
   assign read_bank = read_idx[BANK_W-1:0];
 

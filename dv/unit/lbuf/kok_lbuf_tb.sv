@@ -250,6 +250,26 @@ module kok_lbuf_tb;
   int unsigned parked_mshr;  // loads that stepped aside for an MSHR
   int unsigned store_forwards;  // store merges onto the previous store's line
 
+  // trace events of the hit slots, checked against the port traffic
+  logic hit_answer_due;  // a load hit traced in the last cycle
+  line_t hit_answer_line;
+  touch_t hit_answer_touch;
+  int unsigned quads;  // cycles with all four slots valid
+  int unsigned hit_pairs;  // cycles with a load hit and a store hit
+
+  // trace events recorded by directed tests
+  typedef struct {
+    longint cycle;
+    int unsigned slot;
+    line_t line;
+    touch_t touch;
+    logic temporal;
+  } trace_record_t;
+
+  logic trace_capture;
+  trace_record_t captured[$];
+  longint inval_at;  // cycle of the last invalidate handshake
+
   // cycle records of directed streams, by request sequence number
   logic record_stream;
   longint tag_seq[LOAD_TAGS];
@@ -297,6 +317,28 @@ module kok_lbuf_tb;
   function automatic logic store_in_flight(line_t line);
     foreach (stores_open[i]) if (stores_open[i].line == line) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Used only to pick stimulus by bank, never for an expected value.
+  function automatic int line_index(line_t line);
+    for (int i = 0; i < BUFFER_LINES; i++) begin
+      if (u_dut.u_lines.valid[i] && u_dut.u_lines.tag[i] == line) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic touch_t strb_words(strb_t strb);
+    touch_t words;
+    for (int unsigned w = 0; w < LINE_WORDS; w++) words[w] = |strb[4*w+:4];
+    return words;
+  endfunction
+
+  function automatic data_t merge_bytes(data_t old, data_t data, strb_t strb);
+    data_t merged;
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return merged;
   endfunction
 
   function automatic void fail(string message);
@@ -454,6 +496,7 @@ module kok_lbuf_tb;
     end
     if (rst) begin
       tours.delete();
+      hit_answer_due = 1'b0;
       if (lbuf.ld_ready || lbuf.st_ready || inval_ready || axi_rready || axi_bready) begin
         fail("a port is ready during reset");
       end
@@ -469,6 +512,7 @@ module kok_lbuf_tb;
         last_progress = now;
       end
       if (inval_valid && inval_ready) begin
+        inval_at      = now;
         probe_valid   = inval_fence;
         inval_pending = 1'b0;
         inval_fence   = 1'b0;
@@ -510,6 +554,22 @@ module kok_lbuf_tb;
         loads_done++;
       end
 
+      // A traced load hit owns the response port in the next cycle.
+      if (hit_answer_due) begin
+        if (!lbuf.rsp_valid || lbuf.rsp_error) begin
+          fail($sformatf("load hit of line %h traced but not answered", hit_answer_line));
+        end else if (expects[lbuf.rsp_tag].line != hit_answer_line
+                     || (expects[lbuf.rsp_tag].touch & ~hit_answer_touch) != '0) begin
+          fail($sformatf(
+               "load hit of line %h traced, tag %0d of line %h answered",
+               hit_answer_line,
+               lbuf.rsp_tag,
+               expects[lbuf.rsp_tag].line
+               ));
+        end
+      end
+      hit_answer_due = 1'b0;
+
       // write acknowledgements, in order, with the memory's error flags
       if (lbuf.ack_valid) begin
         last_progress = now;
@@ -546,8 +606,29 @@ module kok_lbuf_tb;
               fail($sformatf("two events of line %h in one cycle", line));
             end
           end
-          if (kind > TRACE_EVICT) begin
-            fail("unknown trace kind");
+          if (trace_capture) begin
+            captured.push_back('{cycle: now, slot: t, line: line, touch: event_tour.touch,
+                               temporal: event_tour.temporal});
+          end
+          if (t == 2) begin
+            hit_answer_due   = 1'b1;
+            hit_answer_line  = line;
+            hit_answer_touch = event_tour.touch;
+          end
+          if (t == 3) begin
+            logic found;
+            found = 1'b0;
+            foreach (stores_open[i]) begin
+              touch_t words;
+              words = strb_words(stores_open[i].strb);
+              if (stores_open[i].line == line && (words & ~event_tour.touch) == '0) found = 1'b1;
+            end
+            if (!found)
+              fail($sformatf("store hit of line %h traced with no such store open", line));
+          end
+          if (kind > TRACE_EVICT || (t == 1 && kind != TRACE_ALLOCATE)
+              || (t >= 2 && kind != TRACE_HIT) || (t == 0 && kind != TRACE_EVICT)) begin
+            fail($sformatf("trace kind %0d in slot %0d", kind, t));
           end else begin
             trace_count[kind]++;
             if (kind == TRACE_ALLOCATE) begin
@@ -567,6 +648,8 @@ module kok_lbuf_tb;
           end
         end
       end
+      if (trace_valid == '1) quads++;
+      if (events.hit && events.store_hit) hit_pairs++;
       if (u_dut.merge_valid && u_dut.u_data.written_valid
           && u_dut.u_data.written_idx == u_dut.merge_idx) begin
         store_forwards++;
@@ -815,9 +898,11 @@ module kok_lbuf_tb;
     end
     if (errors == errors_before) begin
       passed++;
-      $display("PASS %s (loads %0d, stores %0d, traces %0d/%0d/%0d, no victim %0d, parked %0d/%0d)",
-               name, loads_done, stores_done, trace_count[TRACE_ALLOCATE], trace_count[TRACE_HIT],
-               trace_count[TRACE_EVICT], event_count[EV_ALL_PINNED], parked_write, parked_mshr);
+      $display(
+          "PASS %s (loads %0d, stores %0d, traces %0d/%0d/%0d, no victim %0d, parked %0d/%0d, hit pairs %0d)",
+          name, loads_done, stores_done, trace_count[TRACE_ALLOCATE], trace_count[TRACE_HIT],
+          trace_count[TRACE_EVICT], event_count[EV_ALL_PINNED], parked_write, parked_mshr,
+          hit_pairs);
     end else begin
       failed++;
       $display("FAIL %s", name);
@@ -839,6 +924,10 @@ module kok_lbuf_tb;
     parked_write = 0;
     parked_mshr = 0;
     store_forwards = 0;
+    quads = 0;
+    hit_pairs = 0;
+    trace_capture = 1'b0;
+    captured.delete();
     event_count = '{default: 0};
     set_defaults();
     reset_dut(3);
@@ -1074,7 +1163,7 @@ module kok_lbuf_tb;
     errors_before = errors;
     start_test();
     hot_fixed = 1'b1;
-    hot_run = 2 * BUFFER_LINES;
+    hot_run   = 2 * BUFFER_LINES;
     hot_table("hot_table_gathers", errors_before);
 
     // A hit in the cycle its line is invalidated pins the line, so the line
@@ -1123,7 +1212,7 @@ module kok_lbuf_tb;
     u_mem.ready_pct = 60;
     u_mem.valid_pct = 60;
     run_ops(30000);
-    finish_test("random", errors_before, 1'b1, "");
+    finish_test("random", errors_before, hit_pairs > 0, "no load hit and store hit in one cycle");
 
     // long latency and heavy backpressure
     errors_before = errors;
@@ -1255,6 +1344,274 @@ module kok_lbuf_tb;
                   trace_count[TRACE_ALLOCATE]
                   ));
     end
+
+    // A store hit and a load hit offered together on held lines. On lines of
+    // different banks both are traced in one cycle, on one bank the store hit
+    // a cycle later. Rounds 2 and 3 of every four invalidate all lines in
+    // the cycle of the load hit. Expected touch bits come from the accesses of the round, and
+    // the stored line from the testbench's own merge.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    u_mem.ready_pct   = 100;
+    u_mem.valid_pct   = 100;
+    begin
+      int unsigned rounds_done  [2];  // by same bank
+      int unsigned timing_wrong;
+      int unsigned trace_wrong;
+      rounds_done  = '{default: 0};
+      timing_wrong = 0;
+      trace_wrong  = 0;
+      for (int unsigned round = 0; round < 24; round++) begin
+        line_t lines[4];
+        int index[4];  // of each line in the buffer, or -1
+        touch_t first_touch[4];
+        logic same_bank;
+        logic invalidate;
+        int load_pick;
+        int store_pick;
+        touch_t load_words;
+        touch_t store_words;
+        data_t old_data;
+        data_t stored;
+        store_t st;
+        longint load_cycle;
+        longint store_cycle;
+        same_bank  = round % 2;
+        invalidate = (round % 4) >= 2;
+        for (int unsigned k = 0; k < 4; k++) begin
+          lines[k] = pool_base + line_t'(7000 + 8 * round + k);
+          first_touch[k] = touch_t'(1) << (k + 4 * (round % 3));
+          @(negedge clk);
+          queue_request(lines[k], LOAD_TAG_W'(k), 1'b1, first_touch[k]);
+          drain();
+        end
+        foreach (lines[k]) index[k] = line_index(lines[k]);
+        load_pick  = -1;
+        store_pick = -1;
+        for (int a = 0; a < 4 && load_pick < 0; a++) begin
+          for (int b = 0; b < 4; b++) begin
+            if (a != b && index[a] >= 0 && index[b] >= 0
+                && ((index[a] % 2) == (index[b] % 2)) == same_bank) begin
+              load_pick  = a;
+              store_pick = b;
+              break;
+            end
+          end
+        end
+        if (load_pick < 0) continue;
+        load_words = touch_t'(1) << (LINE_WORDS - 1 - round % 4);
+        store_words = touch_t'(3) << 2 * (round % 4);
+        old_data = u_mem.read_line(lines[store_pick]);
+        captured.delete();
+        trace_capture = 1'b1;
+        @(negedge clk);
+        // the store is older, so the driver offers both in one cycle
+        queue_store(lines[store_pick], store_words);
+        st = stores_open[$];
+        queue_request(lines[load_pick], LOAD_TAG_W'(5), 1'b1, load_words);
+        if (invalidate) begin
+          @(negedge clk);
+          inval_pending  = 1'b1;
+          inval_req_all  = 1'b1;
+          inval_req_line = '0;
+        end
+        drain();
+        trace_capture = 1'b0;
+        load_cycle = -1;
+        store_cycle = -1;
+        foreach (captured[i]) begin
+          if (captured[i].slot == 2 && captured[i].line == lines[load_pick]) begin
+            load_cycle = captured[i].cycle;
+            if (captured[i].touch != (first_touch[load_pick] | load_words) || !captured[i].temporal)
+              trace_wrong++;
+          end
+          if (captured[i].slot == 3 && captured[i].line == lines[store_pick]) begin
+            store_cycle = captured[i].cycle;
+            if (captured[i].touch != (first_touch[store_pick] | store_words)
+                || !captured[i].temporal)
+              trace_wrong++;
+          end
+        end
+        // On one bank the store waits a cycle, and by then an invalidation
+        // of the hit cycle has removed its line, so it writes through
+        // without a hit.
+        if (load_cycle < 0 || (invalidate && inval_at != load_cycle - 1)
+            || (invalidate && same_bank ? store_cycle >= 0 :
+                store_cycle != load_cycle + longint'(same_bank))) begin
+          if (timing_wrong < 4) begin
+            $display(
+                "  round %0d: load hit traced at %0d, store hit at %0d, same bank %0d, invalidate at %0d",
+                round, load_cycle, store_cycle, same_bank, inval_at);
+          end
+          timing_wrong++;
+        end
+        stored = merge_bytes(old_data, st.data, st.strb);
+        if (u_mem.read_line(lines[store_pick]) != stored) fail("stored line differs in memory");
+        // a hit or, after the invalidation, a fill of the stored line
+        @(negedge clk);
+        queue_request(lines[store_pick], LOAD_TAG_W'(6), 1'b1, '1);
+        expects[6].expect_data = stored;
+        expects[6].other_data  = stored;
+        drain();
+        rounds_done[same_bank]++;
+      end
+      $display("  rounds in two banks %0d, in one bank %0d", rounds_done[0], rounds_done[1]);
+      finish_test("bank_pairs", errors_before,
+                  rounds_done[0] >= 8 && rounds_done[1] >= 8 && timing_wrong == 0
+                  && trace_wrong == 0,
+                  $sformatf(
+                  "%0d rounds with the wrong hit timing, %0d hit events with wrong touch bits",
+                  timing_wrong,
+                  trace_wrong
+                  ));
+    end
+
+    // A load of a line in the cycle after a store hit of it. The load must
+    // wait for the write's acknowledge and is then answered from the merged
+    // line, which it reads in full.
+    errors_before = errors;
+    start_test();
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    u_mem.ready_pct   = 100;
+    u_mem.valid_pct   = 100;
+    begin
+      int unsigned early_answers;
+      early_answers = 0;
+      for (int unsigned round = 0; round < 8; round++) begin
+        line_t  line;
+        data_t  stored;
+        store_t st;
+        longint ack_at;
+        line = pool_base + line_t'(8000 + round);
+        @(negedge clk);
+        queue_request(line, 0, 1'b1, touch_t'(1));
+        drain();
+        stored = u_mem.read_line(line);
+        @(negedge clk);
+        queue_store(line, touch_t'(1) << (1 + round % 8));
+        st = stores_open[$];
+        stored = merge_bytes(stored, st.data, st.strb);
+        @(negedge clk);
+        queue_request(line, 1, 1'b1, '1);
+        expects[1].expect_data = stored;
+        expects[1].other_data  = stored;
+        accept_at.delete();
+        respond_at.delete();
+        record_stream = 1'b1;
+        tag_seq[1] = seq - 1;
+        ack_at = -1;
+        fork
+          drain();
+          while (stores_open.size() > 0) begin
+            @(posedge clk);
+            if (lbuf.ack_valid && ack_at < 0) ack_at = now;
+          end
+        join
+        record_stream = 1'b0;
+        if (!respond_at.exists(seq - 1) || ack_at < 0 || respond_at[seq-1] <= ack_at)
+          early_answers++;
+      end
+      finish_test("store_then_load", errors_before, early_answers == 0 && parked_write >= 8,
+                  $sformatf(
+                  "%0d loads answered before the store's acknowledge, %0d parked",
+                  early_answers,
+                  parked_write
+                  ));
+    end
+
+    // A reset in the cycle that reads a line for a hit and fetches another
+    // for a store, with memory of the hit line changed during the reset.
+    // After it both lines must come from memory.
+    errors_before = errors;
+    start_test();
+    count_axi_events  = 1'b0;
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    u_mem.ready_pct   = 100;
+    u_mem.valid_pct   = 100;
+    begin
+      int unsigned resets;
+      resets = 0;
+      for (int unsigned round = 0; round < 6; round++) begin
+        line_t lines[4];
+        int index[4];
+        int load_pick;
+        int store_pick;
+        data_t value;
+        for (int unsigned k = 0; k < 4; k++) begin
+          lines[k] = pool_base + line_t'(9000 + 8 * round + k);
+          @(negedge clk);
+          queue_request(lines[k], LOAD_TAG_W'(k), 1'b1, touch_t'(1));
+          drain();
+        end
+        foreach (lines[k]) index[k] = line_index(lines[k]);
+        load_pick  = -1;
+        store_pick = -1;
+        for (int a = 0; a < 4 && load_pick < 0; a++) begin
+          for (int b = 0; b < 4; b++) begin
+            if (a != b && index[a] >= 0 && index[b] >= 0 && (index[a] % 2) != (index[b] % 2)) begin
+              load_pick  = a;
+              store_pick = b;
+              break;
+            end
+          end
+        end
+        if (load_pick < 0) continue;
+        @(negedge clk);
+        queue_store(lines[store_pick], '1);
+        queue_request(lines[load_pick], LOAD_TAG_W'(5), 1'b1, touch_t'(1));
+        // wait for the hit read and the store fetch in one cycle
+        begin
+          int unsigned waited;
+          waited = 0;
+          while (!(u_dut.read_valid && u_dut.fetch_valid) && waited < 50) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (waited == 50) fail("no cycle read a hit line and fetched a store line together");
+        end
+        rst <= 1'b1;
+        repeat (2) @(posedge clk);
+        clear_traffic();
+        value = u_mem.read_line(lines[load_pick]);
+        value[31:0] = ~value[31:0];
+        u_mem.mem[lines[load_pick]] = value;
+        rst <= 1'b0;
+        resets++;
+        @(negedge clk);
+        queue_request(lines[load_pick], LOAD_TAG_W'(6), 1'b1, '1);
+        queue_request(lines[store_pick], LOAD_TAG_W'(7), 1'b1, '1);
+        // the store may or may not have reached memory before the reset
+        expects[7].other_data = u_mem.read_line(lines[store_pick]);
+        drain();
+      end
+      finish_test("reset_in_bank_pair", errors_before, resets >= 4, $sformatf(
+                  "%0d resets placed", resets));
+    end
+
+    // Hits on both banks, store hits and fills with evictions meet in one
+    // cycle. Every trace event is checked against the port traffic, and at
+    // least one cycle must carry all four slots.
+    errors_before = errors;
+    start_test();
+    indexed_pct = 100;
+    load_pct = 62;
+    store_pct = 38;
+    pool_lines = BUFFER_LINES * 2;
+    hot_lines = BUFFER_LINES;
+    touch_words = 2;
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 6;
+    u_mem.ready_pct = 100;
+    u_mem.valid_pct = 100;
+    run_ops(12000);
+    close_tours();
+    $display("  cycles with all four trace slots %0d", quads);
+    finish_test("every_slot", errors_before, quads > 0 && tours.size() == 0,
+                "no cycle with all four trace slots");
 
     // Histogram: gather a bin, add, scatter it back, over a table that fits
     // the buffer. Each word is read once, so only the stores make lines
