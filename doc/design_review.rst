@@ -451,3 +451,8 @@ The plan that splits the line data into two banks, so that a load hit and a stor
      - Data corruption
      - None needed. A line being read or fetched is busy for the victim check, now also asserted (``a_fill_not_read``).
      - ``unit-lbuf`` tests every_slot and pin_pressure, and the assertion in every run
+   * - 72
+     - The top-level cover point ``c_trace_every_slot`` (four trace events in one cycle) is never hit, so the trace port is never checked with every slot in use at the top level. No existing program had a fill, a load hit and a store hit in one cycle with the banks in place either.
+     - Verification gap
+     - The program ``trace_slots`` scatters into a hot table of four lines while it gathers new sparse lines and the table, so fills arrive while the table is hit and the scatter drains.
+     - Top-level program ``trace_slots`` on both builds, ``make coverage BUILD=small``, and ``unit-lbuf`` test every_slot

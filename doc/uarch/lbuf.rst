@@ -432,7 +432,7 @@ Limitations
 -----------
 
 - ``inval_ready`` rises in the first cycle after reset. The interface specification keeps it low until the register file zeroing ends, which the line buffer does not see, so the top level has to gate it.
-- A fill whose two choices are both in use by a hit or a store update in the install cycle waits a cycle instead of taking the third candidate. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. A fill also waits for a cycle when its only choices are temporal lines held after a nontemporal install. Over the four hot-table tests of ``make unit-lbuf`` (seed 1), fills waited 0 times on the large build and 4 times on the small one. The ``pin_pressure`` test, which hits and updates twice the buffer at short latency, had 2 cycles without a usable victim on the large build and 16 on the small one.
+- A fill whose two choices are both in use by a hit or a store update in the install cycle waits a cycle instead of taking the third candidate. Its requests already have their data, but the read ID stays busy and the next completed fill is popped a cycle later. A fill also waits for a cycle when its only choices are temporal lines held after a nontemporal install. Over the four hot-table tests of ``make unit-lbuf`` (seed 1), fills waited 0 times on the large build and 203 times on the small one, all of them in ``hot_table_aged``. The ``pin_pressure`` test, which hits and updates twice the buffer at short latency, had 0 cycles without a usable victim on the large build and 29 on the small one.
 - During a stream of misses the pool minimum leaves temporal lines at most 25 of the 32 lines of the large build. A larger hot table gathered alongside sparse misses loses its least recently used lines to the pool.
 - A fill waits for a store merge in either bank, although the merge leaves the other bank's write port free. Letting the fill into the other bank would put the victim index on the install decision, which already feeds the line state, the recency matrix and the trace, and it would change the fill rules of the hot-table and gather figures.
 - The all-pinned path (a fill with no candidate line) is not reached by any test, because no traffic at the ports can produce it (see Victim choice and aging). It is checked by assertion only.
