@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables, among them three cases found by working the narrowing design through while it was built and one found by a top-level rate test. The plans that registered the boundaries around rename and that write load data back out of order were reviewed the same way before they were built, and their cases are in the last two tables. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables, among them three cases found by working the narrowing design through while it was built and one found by a top-level rate test. The plans that registered the boundaries around rename and that write load data back out of order were reviewed the same way before they were built, and their cases are in the two tables after the design findings. The plan that splits the line data into two banks has the last table. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -420,7 +420,7 @@ Out-of-order load write-back and shared lines change the load path, so their pla
 Review of the banked line data
 ------------------------------
 
-The plan that splits the line data into two banks, so that a load hit and a store hit on different banks go in one cycle, was worked through case by case before it was built. The rows below are the cases that would fail without a rule of the design.
+The plan that splits the line data into two banks, so that a load hit and a store hit on different banks go in one cycle, was worked through case by case before it was built, and a review of the plan found no failing case in it. The rows below are the cases that would fail without a rule of the design, and the cover point that the change lets a program reach.
 
 .. list-table::
    :header-rows: 1
