@@ -455,4 +455,4 @@ The plan that splits the line data into two banks, so that a load hit and a stor
      - The top-level cover point ``c_trace_every_slot`` (four trace events in one cycle) is never hit, so the trace port is never checked with every slot in use at the top level. No existing program had a fill, a load hit and a store hit in one cycle with the banks in place either.
      - Verification gap
      - The program ``trace_slots`` scatters into a hot table of four lines while it gathers new sparse lines and the table, so fills arrive while the table is hit and the scatter drains.
-     - Top-level program ``trace_slots`` on both builds, ``make coverage BUILD=small``, and ``unit-lbuf`` test every_slot
+     - Top-level program ``trace_slots`` (18 hits in ``make coverage BUILD=small``, not yet run on the large build), and ``unit-lbuf`` test every_slot on both builds
