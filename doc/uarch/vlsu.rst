@@ -14,7 +14,7 @@ Structure
      - Contents
    * - Address generation
      - ``kok_vlsu_agen``
-     - skid entry, entry, mask and generation stages, unit-stride lines, fault detection, ``mem_done`` for stores and unstopped loads
+     - entry queue, entry, mask and generation stages, unit-stride lines, fault detection, ``mem_done`` for stores and unstopped loads
    * - Element generation
      - ``kok_vlsu_egen``
      - index register fetch, strided, indexed and segment element addresses, segment probes, line
@@ -74,7 +74,7 @@ The unit reads these fields of each memory micro-op. Whole-register and mask acc
 Normal operation
 ----------------
 
-The memory queue sees ``mem_uop.ready`` taken from a single skid register, so no stall inside the unit reaches the issue unit in the same cycle. A micro-op spends one cycle in the entry stage when it is unmasked. A masked micro-op reads both beats of ``v0`` through the VRF port, once ``mem_uop.written`` shows ``v0`` written, unless the image already held came from the same physical register. The image is dropped as soon as ``written`` shows that register low, because a physical register changes only after it has been freed and allocated again. A loop that keeps its mask in ``v0`` therefore reads it once. The mask stage turns the mask bits, ``vstart``, ``vl`` and the element width into one active bit per register byte, and shifts that byte mask into line order. Register byte *j* of micro-op *k* lives at virtual address ``rs1 + k*VLENB + j``, so a register spans at most three lines on the large build and two on the small one.
+Micro-ops are accepted into a four-entry queue ahead of the entry stage, and the memory queue sees ``mem_uop.ready`` taken from that queue's valid bits, so no stall inside the unit reaches the issue unit in the same cycle. The queue also deepens the memory queue. Rename gets a memory queue credit back two cycles after the pop, and without the extra entries it stalls on memory credits while stores generate at one line per cycle, which holds back the multiply-adds and loads behind them. A micro-op spends one cycle in the entry stage when it is unmasked. A masked micro-op reads both beats of ``v0`` through the VRF port, once ``mem_uop.written`` shows ``v0`` written, unless the image already held came from the same physical register. The image is dropped as soon as ``written`` shows that register low, because a physical register changes only after it has been freed and allocated again. A loop that keeps its mask in ``v0`` therefore reads it once. The mask stage turns the mask bits, ``vstart``, ``vl`` and the element width into one active bit per register byte, and shifts that byte mask into line order. Register byte *j* of micro-op *k* lives at virtual address ``rs1 + k*VLENB + j``, so a register spans at most three lines on the large build and two on the small one.
 
 The generation stage walks the lines that hold at least one active byte, in address order, which is element order for unit-stride accesses. It looks up two lines per cycle on the large build and one on the small one (``UNIT_LINES_PER_CYCLE``). Stores generate one line per cycle on both builds. Every generated line takes a load tag or a store address queue entry in the same cycle, and is written into its queue one cycle later together with its physical line address.
 
@@ -239,6 +239,9 @@ Sizes
    * - Load tags and data slots
      - 64
      - 32
+   * - Entry queue
+     - 4
+     - 4
    * - Load micro-op queue
      - 32
      - 32

@@ -140,30 +140,49 @@ module kok_vlsu_agen
 
   logic mask_wait;
 
-  // SKID ENTRY
-  // The memory queue sees a ready taken from one register, so the stall
-  // path from translation never reaches the issue unit in the same cycle.
-  logic skid_valid;
-  ruop_t skid_uop;
+  // ENTRY QUEUE
+  // The memory queue sees a ready taken from the queue's own valid bits, so
+  // the stall path from translation never reaches the issue unit in the same
+  // cycle. The queue also holds micro-ops that the memory queue would
+  // otherwise keep until its credits come back to rename.
+  localparam int unsigned EQ_IDX_W = $clog2(ENTRY_QUEUE);
+
+  logic [ENTRY_QUEUE-1:0] eq_valid;
+  ruop_t eq_uop[ENTRY_QUEUE];
+  logic [EQ_IDX_W-1:0] eq_head;
+  logic [EQ_IDX_W-1:0] eq_tail;
+  logic eq_any;
+  logic eq_push;
+  logic eq_pop;
   logic e_take;
   ruop_t entering;
 
-  assign uop_ready = !rst && !squash && !skid_valid;
-  assign e_take = (!e_valid || e_advance) && (skid_valid || uop_valid) && !squash;
-  assign entering = skid_valid ? skid_uop : uop;
+  assign eq_any = |eq_valid;
+  assign uop_ready = !rst && !squash && !(&eq_valid);
+  assign e_take = (!e_valid || e_advance) && (eq_any || uop_valid) && !squash;
+  assign entering = eq_any ? eq_uop[eq_head] : uop;
+  assign eq_pop = e_take && eq_any;
+  assign eq_push = uop_valid && uop_ready && !(e_take && !eq_any);
 
   always_ff @(posedge clk) begin
     if (rst || squash) begin
-      skid_valid <= 1'b0;
-    end else if (skid_valid) begin
-      if (e_take) skid_valid <= 1'b0;
-    end else if (uop_valid && !e_take) begin
-      skid_valid <= 1'b1;
+      eq_valid <= '0;
+      eq_head  <= '0;
+      eq_tail  <= '0;
+    end else begin
+      if (eq_pop) begin
+        eq_valid[eq_head] <= 1'b0;
+        eq_head <= eq_head + 1'b1;
+      end
+      if (eq_push) begin
+        eq_valid[eq_tail] <= 1'b1;
+        eq_tail <= eq_tail + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!skid_valid && uop_valid && uop_ready) skid_uop <= uop;
+    if (eq_push) eq_uop[eq_tail] <= uop;
   end
 
   // ENTRY
@@ -764,8 +783,10 @@ module kok_vlsu_agen
   always_comb begin
     busy_regs = '0;
     for (int unsigned r = 0; r < MAX_UOPS; r++) begin
-      if (skid_valid && skid_uop.uop.group_valid && skid_uop.pgroup_valid[r]) begin
-        busy_regs[skid_uop.pgroup[r]] = 1'b1;
+      for (int unsigned q = 0; q < ENTRY_QUEUE; q++) begin
+        if (eq_valid[q] && eq_uop[q].uop.group_valid && eq_uop[q].pgroup_valid[r]) begin
+          busy_regs[eq_uop[q].pgroup[r]] = 1'b1;
+        end
       end
       if (e_valid && e_uop.uop.group_valid && e_uop.pgroup_valid[r])
         busy_regs[e_uop.pgroup[r]] = 1'b1;
@@ -774,14 +795,16 @@ module kok_vlsu_agen
       if (g_valid && g_uop.uop.group_valid && g_uop.pgroup_valid[r])
         busy_regs[g_uop.pgroup[r]] = 1'b1;
     end
-    if (skid_valid) begin
-      if (skid_uop.uop.mask_valid) busy_regs[skid_uop.pmask] = 1'b1;
-      if (is_segment_store(skid_uop)) begin
-        if (skid_uop.uop.mop[0]) busy_regs[skid_uop.psrc1] = 1'b1;
-      end else if (skid_uop.uop.store) busy_regs[skid_uop.psrc3] = 1'b1;
-      else begin
-        busy_regs[skid_uop.pdst] = 1'b1;
-        busy_regs[skid_uop.pold] = 1'b1;
+    for (int unsigned q = 0; q < ENTRY_QUEUE; q++) begin
+      if (eq_valid[q]) begin
+        if (eq_uop[q].uop.mask_valid) busy_regs[eq_uop[q].pmask] = 1'b1;
+        if (is_segment_store(eq_uop[q])) begin
+          if (eq_uop[q].uop.mop[0]) busy_regs[eq_uop[q].psrc1] = 1'b1;
+        end else if (eq_uop[q].uop.store) busy_regs[eq_uop[q].psrc3] = 1'b1;
+        else begin
+          busy_regs[eq_uop[q].pdst] = 1'b1;
+          busy_regs[eq_uop[q].pold] = 1'b1;
+        end
       end
     end
     if (e_valid) begin
@@ -806,9 +829,19 @@ module kok_vlsu_agen
     end
   end
 
-  assign loads_held = (skid_valid && !skid_uop.uop.store) || (e_valid && !e_uop.uop.store)
+  logic [ENTRY_QUEUE-1:0] eq_loads;
+  logic [ENTRY_QUEUE-1:0] eq_stores;
+
+  always_comb begin
+    for (int unsigned q = 0; q < ENTRY_QUEUE; q++) begin
+      eq_loads[q]  = eq_valid[q] && !eq_uop[q].uop.store;
+      eq_stores[q] = eq_valid[q] && eq_uop[q].uop.store;
+    end
+  end
+
+  assign loads_held = (|eq_loads) || (e_valid && !e_uop.uop.store)
       || (m_valid && !m_uop.uop.store) || (g_valid && !g_uop.uop.store);
-  assign stores_held = (skid_valid && skid_uop.uop.store) || (e_valid && e_uop.uop.store)
+  assign stores_held = (|eq_stores) || (e_valid && e_uop.uop.store)
       || (m_valid && m_uop.uop.store) || (g_valid && g_uop.uop.store);
 
 endmodule

@@ -11,6 +11,8 @@ package kok_vlsu_pkg;
   localparam int unsigned REG_BYTE_W = $clog2(VLENB + 1);
   // enough load micro-ops to cover a 40-cycle round trip at two beats each
   localparam int unsigned LMQ_DEPTH = 32;
+  // micro-ops accepted ahead of the entry stage
+  localparam int unsigned ENTRY_QUEUE = 4;
   // enough micro-ops on the small build to overflow the store filter
   localparam int unsigned SMQ_DEPTH = (STORE_QUEUE / 8 > 16) ? STORE_QUEUE / 8 : 16;
   localparam int unsigned LMQ_IDX_W = $clog2(LMQ_DEPTH);
