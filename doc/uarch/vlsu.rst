@@ -389,7 +389,7 @@ Known limits
   reads one piece per cycle from the segment images.
 - A segment load reads its index registers once per field, and each field translates the pages of
   the whole segment, so a segment load costs about one element per cycle per field.
-- A unit-stride store register is written as its own line write. On the small build a register is half a line, so a stream of stores writes every line twice, and the stores of axpy need as many W beats as its loads need R beats. With the rename stalls that follow, axpy reaches 76.1% of the read-port bound on the small build (``make test BUILD=small``, ``axpy``). Merging the two halves of a line in the store queue is the planned fix.
+- A unit-stride store register is written as its own line write. On the small build a register is half a line, so a stream of stores writes every line twice, and the stores of axpy need as many W beats as its loads need R beats. Rename then waits for a free register in about a quarter of the cycles, mostly for released registers that a queued multiply-add has yet to read, and axpy reaches 75.2% of the read-port bound on the small build (``make test BUILD=small``, ``axpy``). Merging the two halves of a line in the store queue is the planned fix.
 - Lines are shared only between micro-ops of one unit-stride instruction. Two instructions that read the same line request it twice, and strided and indexed micro-ops never share.
 - Only the directed test ``shared_line_released_by_squash`` releases a shared line by a squash. The random tests share about 180 lines each and release none, and no test steers a squash to the cycles just before or after a reader starts.
 - The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.
