@@ -104,14 +104,26 @@ model:
 # syn/config.mk. OpenSTA links the netlists into the whole block and times
 # it at the slow corner with the same SDC. SYNTH_TOP=<unit> synthesizes and
 # times one unit alone. A netlist is made again from a clean start whenever
-# the RTL, the config, the SDC or the hierarchy script is newer.
+# its own RTL folder, the shared RTL, the config, the SDC or the hierarchy
+# script is newer. The top level depends on every RTL file.
 .PHONY: synth
 SYNTH_TOP ?= $(TOP)
 SYNTH_UNITS := kok_sequencer kok_rename kok_rob kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf
 SYNTH_DIR := $(BUILD_DIR)/syn
 SYNTH_PARTS := $(if $(filter $(TOP),$(SYNTH_TOP)),$(SYNTH_UNITS) $(TOP),$(SYNTH_TOP))
-SYNTH_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') syn/config.mk syn/keep_units.tcl \
-  syn/constraint.sdc
+SYNTH_INPUTS := $(shell find rtl/common rtl/if rtl/pkg -name '*.sv') $(wildcard rtl/*.f) \
+  syn/config.mk syn/keep_units.tcl syn/constraint.sdc
+SYNTH_FOLDER_kok_sequencer := seq
+SYNTH_FOLDER_kok_rename := rename
+SYNTH_FOLDER_kok_rob := rob
+SYNTH_FOLDER_kok_issue := issue
+SYNTH_FOLDER_kok_lane := lane
+SYNTH_FOLDER_kok_xlu := xlu
+SYNTH_FOLDER_kok_vlsu := vlsu
+SYNTH_FOLDER_kok_lbuf := lbuf
+$(foreach unit,$(SYNTH_UNITS),$(eval $(SYNTH_DIR)/$(unit)/synth.done: \
+  $(shell find rtl/$(SYNTH_FOLDER_$(unit)) -name '*.sv' -o -name '*.f')))
+$(SYNTH_DIR)/$(TOP)/synth.done: $(shell find rtl -name '*.sv' -o -name '*.f')
 # Each synthesis may map at most this many gigabytes, so a runaway run fails
 # instead of starving the machine.
 SYNTH_MEMORY_GB ?= 12
@@ -139,6 +151,7 @@ synth:
 	done; \
 	rm -rf $(SYNTH_TIMING); mkdir -p $(SYNTH_TIMING); \
 	TIMING_LIBS="$$($(call synth_flow,$(SYNTH_TOP)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	TIMING_LIBS_FAST="$$($(call synth_flow,$(SYNTH_TOP)) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	TIMING_NETLISTS="$(foreach part,$(SYNTH_PARTS),$(call synth_results,$(part))/1_2_yosys.v)" \
 	TIMING_TOP=$(SYNTH_TOP) TIMING_SDC=syn/constraint.sdc TIMING_REPORTS=$(SYNTH_TIMING) \
 	  sta -no_splash -exit -threads 2 syn/timing.tcl > $(SYNTH_TIMING)/timing.log 2>&1 \

@@ -96,6 +96,20 @@ def parse_unit_report(text, group):
     return header, paths
 
 
+SUMMARY_KEYS = (
+    "clock_period",
+    "worst_slack",
+    "total_negative_slack",
+    "registers",
+    "worst_slack_from_registers",
+    "worst_slack_fast",
+    "worst_hold_slack_slow",
+    "total_negative_hold_slack_slow",
+    "worst_hold_slack_fast",
+    "total_negative_hold_slack_fast",
+)
+
+
 def parse_summary(text):
     summary = {"missing_netlist": []}
     for line in text.splitlines():
@@ -104,10 +118,14 @@ def parse_summary(text):
             summary[key].append(value)
         else:
             summary[key] = value
-    for key in ("clock_period", "worst_slack", "total_negative_slack", "registers",
-                "worst_slack_from_registers"):
+    for key in SUMMARY_KEYS:
         if key not in summary:
             raise ReportError(f"timing summary has no {key} line")
+    for key, value in summary.items():
+        if key == "missing_netlist":
+            continue
+        if key not in SUMMARY_KEYS or not re.fullmatch(r"-?[\d.]+", value):
+            raise ReportError(f"timing summary line not understood: {key} {value}")
     return summary
 
 
@@ -172,9 +190,12 @@ def main():
         setup_warnings = [line for line in read(arguments.timing / "check_setup.rpt").splitlines()
                           if line.strip()]
         failing = parse_failing(read(arguments.timing / "failing.rpt"))
+        failing_hold = parse_failing(read(arguments.timing / "failing_hold.rpt"))
         groups = {}
         for group in (UNITS if arguments.top == BLOCK else []) + ["top"]:
             groups[group] = parse_unit_report(read(arguments.timing / f"unit_{group}.rpt"), group)
+            if not groups[group][1]:
+                problems.append(f"no timed endpoint in {group}")
         outputs = []
         if arguments.top != BLOCK:
             outputs = parse_boundary(read(arguments.timing / "boundary.rpt"))
@@ -211,6 +232,14 @@ def main():
         )
 
     print()
+    print("Hold before placement, ideal clock")
+    print(f"  {'corner':<14} {'worst ps':>9} {'tns ps':>10}")
+    for corner in ("slow", "fast"):
+        print(f"  {corner:<14} {summary['worst_hold_slack_' + corner]:>9} "
+              f"{float(summary['total_negative_hold_slack_' + corner]):>10.1f}")
+    print(f"  setup worst slack at the fast corner {summary['worst_slack_fast']} ps")
+
+    print()
     print("Worst setup paths per unit")
     for group, (_, paths) in groups.items():
         print(f"  {group}")
@@ -242,6 +271,14 @@ def main():
             print(f"  {worst:>8.1f} {count:>5}  {start} -> {end}")
     else:
         print("No failing setup paths")
+
+    print()
+    if failing_hold:
+        print("FAILING HOLD PATHS, either corner (worst slack in ps, endpoints, start -> end)")
+        for worst, count, start, end in failing_hold:
+            print(f"  {worst:>8.1f} {count:>5}  {start} -> {end}")
+    else:
+        print("No failing hold paths")
 
     if problems:
         print()

@@ -1,15 +1,19 @@
-# Usage: sta -no_splash -exit syn/timing.tcl, with TIMING_LIBS, TIMING_NETLISTS,
-# TIMING_TOP, TIMING_SDC and TIMING_REPORTS in the environment.
+# Usage: sta -no_splash -exit syn/timing.tcl, with TIMING_LIBS, TIMING_LIBS_FAST,
+# TIMING_NETLISTS, TIMING_TOP, TIMING_SDC and TIMING_REPORTS in the environment.
 
 # READ
 # A netlist that a failed synthesis did not write is listed in the summary,
 # and its instances are linked as black boxes so the other units are still
-# timed.
-if {[llength $::env(TIMING_LIBS)] == 0} {
-  error "timing: no slow-corner libraries"
-}
-foreach library $::env(TIMING_LIBS) {
-  read_liberty $library
+# timed. The netlists are mapped to the slow-corner cells, and the fast
+# corner reads the same cell names from its own libraries.
+define_corners slow fast
+foreach {corner variable} {slow TIMING_LIBS fast TIMING_LIBS_FAST} {
+  if {[llength $::env($variable)] == 0} {
+    error "timing: no $corner-corner libraries"
+  }
+  foreach library $::env($variable) {
+    read_liberty -corner $corner $library
+  }
 }
 set missing {}
 foreach netlist $::env(TIMING_NETLISTS) {
@@ -31,31 +35,43 @@ foreach netlist $missing {
   puts $channel "missing_netlist $netlist"
 }
 puts $channel "clock_period [get_property [get_clocks clk] period]"
-puts $channel "worst_slack [format %.1f [worst_slack -max]]"
-puts $channel "total_negative_slack [format %.1f [total_negative_slack -max]]"
+puts $channel "worst_slack [format %.1f [worst_slack -max -corner slow]]"
+puts $channel "total_negative_slack [format %.1f [total_negative_slack -max -corner slow]]"
 puts $channel "registers [llength [all_registers -cells]]"
 # Paths that start at a flop, leaving out the input ports and their budget.
-set internal [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
-  -group_path_count 1]
+set internal [find_timing_paths -path_delay max -corner slow \
+  -from [all_registers -clock_pins] -group_path_count 1]
 if {[llength $internal] > 0} {
   puts $channel "worst_slack_from_registers [format %.1f [get_property [lindex $internal 0] slack]]"
 }
+puts $channel "worst_slack_fast [format %.1f [worst_slack -max -corner fast]]"
+foreach corner {slow fast} {
+  puts $channel "worst_hold_slack_$corner [format %.1f [worst_slack -min -corner $corner]]"
+  puts $channel "total_negative_hold_slack_$corner\
+    [format %.1f [total_negative_slack -min -corner $corner]]"
+}
 close $channel
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+report_checks -path_delay max -corner slow -group_path_count 20 -endpoint_path_count 1 \
   -format end > $reports/worst_endpoints.rpt
 check_setup -verbose > $reports/check_setup.rpt
 
 # FAILING PATHS
-# The worst path to every endpoint with negative slack, one line each.
-set channel [open $reports/failing.rpt w]
-foreach path_end [find_timing_paths -path_delay max -slack_max 0 -group_path_count 1000000 \
-                    -endpoint_path_count 1 -unique_paths_to_endpoint] {
-  set points [get_property $path_end points]
-  set start [get_full_name [get_property [lindex $points 0] pin]]
-  set end [get_full_name [get_property $path_end endpoint]]
-  puts $channel "[format %.1f [get_property $path_end slack]] $start $end"
+# The worst path to every endpoint with negative slack, one line each, for
+# setup at the slow corner and hold at either corner.
+foreach {file delay corners} {failing.rpt max slow failing_hold.rpt min {slow fast}} {
+  set channel [open $reports/$file w]
+  foreach corner $corners {
+    foreach path_end [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+                        -group_path_count 1000000 -endpoint_path_count 1 \
+                        -unique_paths_to_endpoint] {
+      set points [get_property $path_end points]
+      set start [get_full_name [get_property [lindex $points 0] pin]]
+      set end [get_full_name [get_property $path_end endpoint]]
+      puts $channel "[format %.1f [get_property $path_end slack]] $start $end"
+    }
+  }
+  close $channel
 }
-close $channel
 
 # ENDPOINTS BY UNIT
 # A path belongs to the unit that captures it. Lanes are one group over
@@ -105,18 +121,19 @@ foreach group [concat $units top] {
   puts $channel "endpoints [llength $endpoints($group)]"
   set violating 0
   set negative 0.0
-  foreach pin $endpoints($group) {
-    set slack [get_property $pin slack_max]
-    if {$slack < 0} {
+  if {[llength $endpoints($group)] > 0} {
+    foreach path_end [find_timing_paths -path_delay max -corner slow -to $endpoints($group) \
+                        -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1 \
+                        -unique_paths_to_endpoint] {
       incr violating
-      set negative [expr {$negative + $slack}]
+      set negative [expr {$negative + [get_property $path_end slack]}]
     }
   }
   puts $channel "violating_endpoints $violating"
   puts $channel "negative_slack [format %.1f $negative]"
   close $channel
   if {[llength $endpoints($group)] > 0} {
-    report_checks -path_delay max -to $endpoints($group) -group_path_count 5 \
+    report_checks -path_delay max -corner slow -to $endpoints($group) -group_path_count 5 \
       -endpoint_path_count 1 -fields {fanout} -digits 1 >> $reports/unit_$group.rpt
   }
 }
@@ -128,7 +145,7 @@ foreach group [concat $units top] {
 # crosses the unit in one cycle.
 if {$::env(TIMING_TOP) ne "kok_vpu"} {
   set input_delay [expr {0.30 * [get_property [get_clocks clk] period]}]
-  set path_ends [find_timing_paths -path_delay max -to [all_outputs] \
+  set path_ends [find_timing_paths -path_delay max -corner slow -to [all_outputs] \
     -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
   foreach path_end $path_ends {
     set points [get_property $path_end points]
