@@ -53,6 +53,12 @@ module kok_xlu_maskops
     return (p / 16) * 8 + p % 8;
   endfunction
 
+  // Byte of register byte p within its element. A mask, because a remainder
+  // by a variable power of two synthesizes as a divider.
+  function automatic logic [2:0] element_byte(int unsigned p, sew_e size);
+    return 3'(p) & ~(3'b111 << size);
+  endfunction
+
   // Thermometer of the positions below limit, which may equal VLEN
   function automatic logic [VLEN-1:0] below(logic [VL_W-1:0] limit);
     return limit[VL_W-1] ? '1 : ~({VLEN{1'b1}} << limit[VL_W-2:0]);
@@ -295,7 +301,7 @@ module kok_xlu_maskops
         logic [2:0] byte_index;
         logic [XLEN-1:0] wide;
         slot = REG_BYTE_W'(p >> sew);
-        byte_index = 3'(p % (1 << sew));
+        byte_index = element_byte(p, sew);
         value = base + VL_W'(iota_local[slot]);
         wide = XLEN'(value);
         if (op != OP_IOTA) out_bytes[p] <= mask_result[p*8+:8];

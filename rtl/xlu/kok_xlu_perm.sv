@@ -65,6 +65,12 @@ module kok_xlu_perm
     return beat[pos*8+:8];
   endfunction
 
+  // Byte of register byte p within its element. A mask, because a remainder
+  // by a variable power of two synthesizes as a divider.
+  function automatic logic [2:0] element_byte(int unsigned p, sew_e size);
+    return 3'(p) & ~(3'b111 << size);
+  endfunction
+
   function automatic logic [VL_W-1:0] vlmax_of(sew_e size, lmul_e lmul);
     int unsigned elements = VLENB >> size;
     if (lmul[2]) elements = elements >> (4 - lmul[1:0]);
@@ -317,7 +323,7 @@ module kok_xlu_perm
         default: slot = slots[3][p/8];
       endcase
       group_byte = GROUP_BYTE_W'((GROUP_BYTE_W + 3)'(slot.src) << sew);
-      group_byte = group_byte | GROUP_BYTE_W'(p % (1 << sew));
+      group_byte = group_byte | GROUP_BYTE_W'(element_byte(p, sew));
     end
 
     always_ff @(posedge clk) begin
@@ -534,7 +540,7 @@ module kok_xlu_perm
     if (merge) begin
       for (int unsigned p = 0; p < VLENB; p++) begin
         logic [7:0] scalar_byte;
-        scalar_byte = scalar[(p%(1<<sew))*8+:8];
+        scalar_byte = scalar[element_byte(p, sew)*8+:8];
         if (compress) begin
           out_bytes[p] <= written[p] ? captured[p] : old_bytes[p];
         end else begin
