@@ -737,7 +737,9 @@ other jobs, so the block is synthesized by hierarchy:
   ``build/$(BUILD)/syn/timing/kok_vpu``.
 
 Every part is mapped to the ASAP7 RVT cells at the slow corner (SS, 0.63 V,
-100 C) and timed against the same libraries. Logic is not optimized across
+100 C). Setup is timed against the same libraries. The fast corner (FF,
+0.77 V, 0 C) is a second OpenSTA corner that reads the same cell names from
+its own libraries, and hold is checked at both corners. Logic is not optimized across
 unit boundaries, so a constant that the top ties to a unit port stays a
 port inside the unit. The lanes are one module, and each lane gets its
 index on the ``lane_index`` port, which the top ties to a constant. The
@@ -748,10 +750,12 @@ levels over a lane specialized by a parameter.
 The parts run one after another, each with the flow's ``clean_synth`` and
 two threads, and each under an address-space limit of ``SYNTH_MEMORY_GB``
 gigabytes (12 unless set), so that a run that grows without bound fails
-instead of starving the machine. A part is made again whenever a file under
-``rtl/``, the config, the SDC or ``syn/keep_units.tcl`` is newer than its
-netlist, so a second ``make synth`` with nothing changed only times the
-block again. A part that fails does not stop the others. Its instances are
+instead of starving the machine. A unit is made again whenever a file in
+its own RTL folder, in ``rtl/common``, ``rtl/if`` or ``rtl/pkg``, a file
+list, the config, the SDC or ``syn/keep_units.tcl`` is newer than its
+netlist. The top level is made again after a change to any RTL file. A
+second ``make synth`` with nothing changed only times the block again. A
+part that fails does not stop the others. Its instances are
 then linked as black boxes and the report fails. The flow is found through
 ``FLOW_HOME``, which must name the ``flow`` folder of an
 OpenROAD-flow-scripts installation with its own Yosys and OpenROAD.
@@ -863,11 +867,12 @@ wrappers map every larger ``kok_ram_1r1w`` onto register file macros, as
 listed in the RAM macros section of the microarchitecture note, and the
 flow reads the macros as black boxes.
 
-On the large build the load-store unit does not pass this check. The
-segment image of the store queue (``seg_image`` in ``kok_vlsu_stq``, eight
-fields of two 512-bit beats) is inferred as one memory of 8 x 1,024 bits.
-The send stage reads every field of the image at once, so it cannot move
-onto a one-port-read macro as it stands. It is listed as a known issue.
+The largest inferred memories of the large load-store unit are ``bytes`` in
+``kok_vlsu_ldq`` and ``bytes`` and ``f_bytes`` in ``kok_vlsu_stq``, at
+4,096 bits each and so within the limit. They were found
+by a Yosys read of the unit with the flow's frontend arguments followed by
+``proc``, ``flatten`` and ``memory -nomap``. The flow's own check has not
+been reached on the large build.
 
 Reports
 ~~~~~~~
@@ -880,16 +885,20 @@ Reports
 - the instances, cells and area of every unit, the top level and the block
 - the worst slack, total negative slack and worst slack of paths that start
   at a flop, for the block
+- the worst hold slack and total negative hold slack at each corner, and the
+  worst setup slack at the fast corner
 - the endpoints, failing endpoints, negative slack and worst slack of every
   unit, where a path belongs to the unit of its capturing flop and paths to
   output ports belong to the top level
 - the five worst setup paths of every unit by start and end point
-- every failing path, with the bits of one bus folded into one line that
-  gives the worst slack and the number of failing endpoints
+- every failing setup path, and every failing hold path at either corner,
+  with the bits of one bus folded into one line that gives the worst slack
+  and the number of failing endpoints
 
 Negative slack does not fail the target, but a missing netlist, cell report
-or report file, a report line that the script does not understand, or a
-unit that the top netlist does not instantiate does. A unit run also lists
+or report file, a summary or path line that the script does not understand,
+a unit with no timed endpoint, or a unit that the top netlist does not
+instantiate does. A unit run also lists
 every output port whose worst path starts at an input port, or starts at a
 flop and reaches the port more than 150 ps after the clock edge. That is
 about the clock-to-output delay of a flop and one gate with its fanout at
@@ -898,101 +907,53 @@ the slow corner. The per-signal data is kept in ``boundary.rpt``.
 Results
 ~~~~~~~
 
-The small build was synthesized part by part with the rules of
-``make synth BUILD=small``, one part at a time, on a machine shared with
-other jobs. The block was then timed with the netlists that existed, and
-the parts without a netlist were linked as black boxes, so the target
-reports the block as incomplete. Each figure below was measured with the
-rules and scripts of ``make synth BUILD=small``. The timing step was run on
-its own, because the target would have started the missing parts again.
+The whole block of neither build has been synthesized and timed with the
+current RTL, because the parts run one at a time on a machine shared with
+other synthesis jobs. The small build's issue unit and cross-lane unit were
+synthesized with the rules of ``make synth BUILD=small`` and timed alone
+with ``make synth BUILD=small SYNTH_TOP=<unit>``. Their times are wall
+times under load, with the processor time beside them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 12 14 22 22
+   :widths: 14 11 11 12 12 11 11 18
 
    * - Part
      - Cells
      - Area (um2)
-     - Worst slack (ps)
-     - Synthesis time
+     - Worst setup slack (ps)
+     - Setup slack from flops (ps)
+     - Hold slack, slow and fast (ps)
      - Peak memory
-   * - ``kok_sequencer``
-     - 6,443
-     - 829
-     - 488.7
-     - 1 min 14 s
-     - 0.2 GB
-   * - ``kok_rename``
-     - 14,206
-     - 1,727
-     - 858.0
-     - 1 min 21 s
-     - 0.2 GB
-   * - ``kok_rob``
-     - 21,229
-     - 2,852
-     - 1149.1
-     - 24 s
-     - 0.3 GB
+     - Synthesis time
    * - ``kok_issue``
-     - 112,178
-     - 13,816
-     - 270.7
-     - 9 min 0 s
+     - 111,743
+     - 13,820
+     - 81.5
+     - 283.4
+     - 73.8, 36.7
      - 1.2 GB
-   * - ``kok_lane`` (two)
-     - not finished
-     -
-     -
-     -
-     -
+     - 31 min (10.5 min processor)
    * - ``kok_xlu``
-     - not finished
-     -
-     -
-     -
-     -
-   * - ``kok_vlsu``
-     - 189,044
-     - 23,730
-     - 154.3
-     - 16 min 15 s
-     - 2.6 GB
-   * - ``kok_lbuf``
-     - 130,230
-     - 18,917
-     - 700.2
-     - 4 min 17 s
-     - 0.9 GB
-   * - ``kok_vpu`` top level
-     - 18,895
-     - 2,533
-     - 126.8
-     - 31 s
-     - 0.2 GB
+     - 97,947
+     - 11,271
+     - 818.4
+     - 992.4
+     - 73.8, 36.7
+     - 2.0 GB
+     - 18 min (7 min processor)
 
-Without the lanes and the cross-lane unit, the block has 492,225 cells,
-64,404 um2 of cell and macro area and 63,959 flops. The slack is that of
-the paths captured in the part, timed in the block. The top level also holds the paths to the output ports. The worst path of
-the block has 126.8 ps of slack, from ``u_vlsu/u_stq.tail[0]`` to the
-``status_busy`` port, and no timed path fails. Paths into and out of the
-missing parts are not timed.
+No setup or hold path fails in either unit. The worst setup path of the
+issue unit runs from the ``ctrl.squash`` input port to the bank slot table
+(``slots_used``), and that of the cross-lane unit from ``ctrl.squash`` to
+``xlu_done.valid``. Both start at an input port, which gets the block's
+port budget of 30% of the period, and the real paths into these ports are
+timed only by the block run. Setup slack at the
+fast corner is 784.0 ps (issue unit) and 854.4 ps (cross-lane unit).
 
-The lane and the cross-lane unit were first run under a limit of 6 GB.
-Both stopped in Yosys's coarse optimization when they reached it, after
-6 minutes (lane) and 2 minutes (cross-lane unit), with Yosys's
-multiplexer-tree and constant-folding loop past its 340th pass. Their
-runs under the 12 GB limit were not reached. Mapping is the other long
-step: ABC took about 6 minutes on the 157,000 gates of the small issue unit
-and about 10 minutes on the 157,000 gates of the small load-store unit.
+The other parts of the small build were not synthesized with the current
+RTL, and ``make synth BUILD=large`` has not been run with this flow.
 
-The large build's lane, issue unit, load-store unit and line buffer are two
-to four times the size of the small build's, and ``make synth BUILD=large``
-was not run with this flow, so the large build has no figures. Its
-load-store unit also stops at the memory check (see RAM arrays). Mapping
-each unit with its submodules kept apart (the flow's
-``SYNTH_HIERARCHICAL``) would give ABC smaller problems. It has not been
-tried.
-
-Hold, the fast corner and post-layout timing are not checked by
-``make synth``.
+Before placement the clock is ideal and the reset is cut from timing, so
+the hold figures cover data paths only. Post-layout timing is not checked
+by ``make synth``.
