@@ -147,3 +147,78 @@ synth:
 	  $(foreach part,$(SYNTH_PARTS),--stat $(call synth_reports,$(part))/synth_stat.txt) \
 	  > $(SYNTH_TIMING)/summary.txt || status=1; \
 	cat $(SYNTH_TIMING)/summary.txt; exit $$status
+
+# GATE LEVEL
+# The netlists of make synth, linked with the ASAP7 cell models of the
+# OpenROAD flow and the macro models of rtl/common. gate-reset starts every
+# flop unknown in Icarus, and then does the same on a copy of the netlist
+# with a reset tied off, a deliberate test bug that it must catch. With
+# GATE_UNIT=<unit> it checks that unit's netlist alone, with a testbench
+# written from its port list. gate-test runs one top-level program on the
+# netlists in kok_sim. The harness has no register backdoor at gate level,
+# so registers are compared only through the program's stores and scalar
+# responses. GATE_SYN_DIR may point at netlists synthesized in another tree.
+.PHONY: gate gate-reset gate-test
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_SYN_DIR ?= $(SYNTH_DIR)
+GATE_UNIT ?=
+gate_netlist = $(GATE_SYN_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+GATE_NETLISTS = $(foreach part,$(or $(GATE_UNIT),$(SYNTH_UNITS) $(TOP)),$(call gate_netlist,$(part)))
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_RVT_TT_201020.v \
+  SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
+GATE_MACROS := rtl/common/kok_regfile_model.sv $(sort $(wildcard rtl/common/fakeregfile_*.sv))
+GATE_PACKAGES := rtl/pkg/$(BUILD)/kok_cfg_pkg.sv rtl/pkg/kok_pkg.sv
+# The interface sets no minimum length for the synchronous reset, so one
+# clock edge must be enough.
+GATE_RESET_CYCLES ?= 1
+GATE_BUG_UNIT ?= u_rob
+GATE_PROGRAM ?= arith_ops
+GATE_RESET_DIR = $(GATE_DIR)/reset$(if $(GATE_UNIT),_$(GATE_UNIT))
+GATE_RESET_TB = $(if $(GATE_UNIT),$(GATE_RESET_DIR)/tb.sv,$(GATE_PACKAGES) dv/gate/kok_gate_reset_tb.sv)
+GATE_RESET_TOP = $(if $(GATE_UNIT),kok_gate_unit_reset_tb,kok_gate_reset_tb)
+GATE_BUG_NAME = $(if $(GATE_UNIT),the reset of $(GATE_UNIT),the reset of $(GATE_BUG_UNIT))
+
+gate: gate-reset gate-test
+
+gate_inputs_present = @for file in $(1); do \
+  test -f "$$file" || { echo "gate: $$file is missing, run make synth BUILD=$(BUILD)"; exit 1; }; done
+
+# Builds $(1).vvp from the testbench and the netlists given in $(2)
+gate_reset_build = iverilog -g2012 -o $(GATE_RESET_DIR)/$(1).vvp -s $(GATE_RESET_TOP) $(GATE_RESET_TB) \
+  $(GATE_MACROS) $(2) $(GATE_CELLS) > $(GATE_RESET_DIR)/$(1)_build.log 2>&1 \
+  || { tail -20 $(GATE_RESET_DIR)/$(1)_build.log; exit 1; }
+gate_reset_run = vvp -n $(GATE_RESET_DIR)/$(1).vvp +reset_cycles=$(GATE_RESET_CYCLES) \
+  > $(GATE_RESET_DIR)/$(1).log 2>&1; grep kok_gate_reset: $(GATE_RESET_DIR)/$(1).log
+
+gate-reset:
+	$(call gate_inputs_present,$(GATE_NETLISTS) $(GATE_CELLS))
+	rm -rf $(GATE_RESET_DIR)
+	mkdir -p $(GATE_RESET_DIR)
+	$(if $(GATE_UNIT),python3 dv/gate/unit_reset_tb.py --unit $(GATE_UNIT) $(GATE_NETLISTS) $(GATE_RESET_DIR)/tb.sv)
+	python3 dv/gate/drop_reset.py $(if $(GATE_UNIT),,--instance $(GATE_BUG_UNIT)) \
+	  $(lastword $(GATE_NETLISTS)) $(GATE_RESET_DIR)/bug.v
+	$(call gate_reset_build,netlist,$(GATE_NETLISTS))
+	$(call gate_reset_build,bug,$(filter-out $(lastword $(GATE_NETLISTS)),$(GATE_NETLISTS)) $(GATE_RESET_DIR)/bug.v)
+	$(call gate_reset_run,netlist); grep -q 'kok_gate_reset: PASS' $(GATE_RESET_DIR)/netlist.log
+	$(call gate_reset_run,bug); if grep -q 'kok_gate_reset: FAIL' $(GATE_RESET_DIR)/bug.log; \
+	  then echo "gate-reset: $(GATE_BUG_NAME) tied off is caught"; \
+	  else echo "gate-reset: $(GATE_BUG_NAME) tied off is not caught"; exit 1; fi
+
+GATE_SIM := $(GATE_DIR)/kok_sim
+GATE_SIM_OBJ := $(GATE_DIR)/kok_sim.obj
+GATE_SIM_JOBS ?= 2
+
+$(GATE_SIM): $(GATE_NETLISTS) $(GATE_MACROS) $(SIM_SOURCES) $(SIM_HEADERS)
+	$(call gate_inputs_present,$(GATE_NETLISTS) $(GATE_CELLS))
+	mkdir -p $(GATE_DIR)
+	verilator --cc --exe --build --build-jobs $(GATE_SIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-SPECIFYIGN --top-module kok_vpu --Mdir $(GATE_SIM_OBJ) -o $(abspath $(GATE_SIM)) \
+	  $(GATE_MACROS) $(GATE_NETLISTS) $(GATE_CELLS) -MAKEFLAGS "$(SIM_OPT)" \
+	  -CFLAGS "-std=c++17 $(filter-out -DKOK_SIM_BACKDOOR,$(SIM_DEFINES)) -I$(abspath dv/sim) -I$(abspath dv/model)" \
+	  $(abspath $(SIM_SOURCES))
+
+gate-test: $(GATE_SIM) tests/$(GATE_PROGRAM).elf tests/$(GATE_PROGRAM).commits
+	./$(GATE_SIM) --elf tests/$(GATE_PROGRAM).elf --commits tests/$(GATE_PROGRAM).commits \
+	  --seed $(SEED) | tee $(GATE_DIR)/test.log | tail -3
+	grep -q 'kok_sim: PASS' $(GATE_DIR)/test.log
