@@ -65,6 +65,12 @@ Targets
        450 MHz, with a per-unit report (see Synthesis below)
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
+   * - ``gate``
+     - ``gate-reset`` and ``gate-test`` on the netlists of ``synth`` (see
+       Gate level below)
+     - a missing netlist or cell model, an unknown or wrong control output
+       after reset, a deliberate test bug that is not caught, or a failing
+       program
 
 Continuous integration
 ----------------------
@@ -996,3 +1002,22 @@ tried.
 
 Hold, the fast corner and post-layout timing are not checked by
 ``make synth``.
+
+Gate level
+----------
+
+``make gate`` reads the netlists that ``make synth`` leaves in
+``build/$(BUILD)/syn/<part>/results/asap7/<part>/base/1_2_yosys.v``, or under
+``GATE_SYN_DIR`` when that is set, and fails if any of them is missing. The
+ASAP7 cell models are read from ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell``
+(the AO, OA, SIMPLE, INVBUF and SEQ files), and nothing of them is copied
+into the repository. Icarus Verilog (``iverilog``, ``vvp``) must be on
+``PATH``. The checks are described in Verification, Gate-level checks.
+Outputs go to ``build/$(BUILD)/gate``.
+
+Both simulators read the PDK's models unchanged. Icarus evaluates the flops'
+UDP tables with unknown values, which is what the reset check needs.
+Icarus warns that it does not support ``ifnone`` with an edge-sensitive
+path, in the specify block of the flop with asynchronous set and reset,
+which the netlists do not use. Verilator ignores the specify blocks (``-Wno-SPECIFYIGN``)
+and builds the flops from their UDP tables.

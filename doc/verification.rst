@@ -577,6 +577,124 @@ A line moves from ``tests.list`` to ``soak.list`` only while CI keeps a run
 of the same program, or of the same generator in the same configuration.
 No line that passed has left the two lists.
 
+Gate-level checks
+-----------------
+
+``make gate BUILD=small`` runs two checks on the netlists of
+``make synth``: every unit netlist and the top netlist, linked with the
+ASAP7 standard-cell models of the OpenROAD flow and the simulation models of
+the register file macros in ``rtl/common``. The cell models are read from
+the flow's platform folder at run time. ``GATE_SYN_DIR`` points the target at
+netlists synthesized in another tree.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-reset`` runs ``dv/gate/kok_gate_reset_tb.sv`` in Icarus
+Verilog. Every flop and macro word starts unknown, with no initial value and
+no deposit. The inputs are idle from time zero: every valid is low, every
+ready from the system is high and every payload is zero. ``rst`` is held for
+one clock edge, because the interface sets no minimum length for its
+synchronous reset (``GATE_RESET_CYCLES`` sets another). The testbench checks
+that:
+
+- every valid and ready output is 0 in each reset cycle
+- every output in the table below is 0 or 1 in each of the 80 cycles after
+  reset
+- ``dispatch_ready`` rises within the 40 cycles of register zeroing
+
+The first failure is printed in full and the others are counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Port
+     - Outputs checked after reset
+   * - Dispatch
+     - ``dispatch_ready``
+   * - Response
+     - ``resp_valid``
+   * - MMU
+     - ``mmu_req_valid``, ``mmu_flush_ready``
+   * - Invalidate
+     - ``inval_ready``
+   * - AXI
+     - ``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``,
+       ``axi_rready``
+   * - Status
+     - ``status_busy``, ``status_stores_pending``, ``status_loads_pending``,
+       ``bus_error_valid``
+   * - Trace
+     - the four bits of ``trace_valid``
+   * - Counters
+     - ``counter_value``, one cycle after each index, with the index
+       stepping through all 16 counters
+
+Payload outputs are not checked, because their value does not matter while
+their valid is low.
+
+The target then runs the same testbench on a copy of the top netlist in
+which the ``rst`` input of the reorder buffer instance (``GATE_BUG_UNIT``)
+is tied low. This is a deliberate test bug, and the target fails unless the
+testbench reports it.
+
+``GATE_UNIT=<unit>`` checks one unit netlist alone. ``dv/gate/unit_reset_tb.py``
+writes its testbench from the netlist's port list. Every input is zero, and
+the outputs checked are those whose name ends in ``valid``, ``ready``,
+``credit``, ``busy``, ``done``, ``squash``, ``pending``, ``grant``,
+``stall``, ``full`` or ``empty``. Its deliberate test bug ties low every
+cell input on the unit's ``rst``.
+
+With idle inputs, a flop whose next value depends only on the inputs is
+known after the first edge even without a reset. The check therefore finds
+a missing reset only in state that holds itself, such as counters, pointers
+and state machines, and only where that state reaches a checked output
+within 80 cycles.
+
+One program on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-test`` builds kok_sim with Verilator from the same netlists and
+cell models and runs ``arith_ops`` (``GATE_PROGRAM``) against Spike and the
+reference model with default options. The netlist has no map table or bank
+array for the register backdoor to read, so the harness is built without it.
+Registers are then compared only through the program's stores and scalar
+responses, and ``arith_ops`` stores every result it computes. Verilator
+reads the PDK's cell models unchanged, flops included, and ignores their
+specify blocks. The run is two-state, so it checks function only and says
+nothing about unknown values.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Run
+     - Netlist
+     - Result
+   * - ``make gate BUILD=small``
+     - whole small block
+     - not run, because the lanes and the cross-lane unit have no netlist
+       (see Build and sign-off flow, Synthesis)
+   * - ``make gate-reset BUILD=small GATE_UNIT=kok_rename``
+     - small ``kok_rename``, 15,346 cells
+     - the netlist passes, with its 3 control outputs known in all 80
+       cycles after a one-edge reset. The deliberate test bug is not
+       caught, so the target fails
+   * - ``verilator --cc --build`` with the flags of ``gate-test``, library
+       only
+     - small ``kok_rename``, 15,346 cells
+     - builds. Verilator took 27 s of processor time and 383 MB, and the
+       C++ compile 104 s with two jobs
+
+The Verilator figure is about 25 KB per cell, so the whole small block,
+which has 492,225 cells without its lanes and cross-lane unit, would need
+over 12 GB for Verilator alone. That was not tried on a machine shared
+with other jobs.
+
 Results
 -------
 
