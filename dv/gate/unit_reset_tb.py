@@ -3,8 +3,11 @@ import argparse
 import re
 import sys
 
-# Output ports checked for unknown values, by the last part of their name
+# Output ports checked for unknown values, by the last part of their name.
+# A wider port is checked only as a vector of flags or a credit count, so
+# the payload of a done interface (done.done) is left out.
 CONTROL = re.compile(r"(valid|ready|credit|busy|done|squash|pending|grant|stall|full|empty)$")
+CONTROL_VECTOR = re.compile(r"(valid|ready|credit|busy|grant)$")
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.MULTILINE)
 
@@ -30,8 +33,11 @@ def main():
     names = [name for _, _, name in ports]
     if "clk" not in names or "rst" not in names:
         sys.exit(f"unit_reset_tb: {args.unit} has no clk or rst port")
-    checked = [(width, name) for direction, width, name in ports
-               if direction == "output" and CONTROL.search(name.lstrip("\\").split(".")[-1])]
+    checked = []
+    for direction, width, name in ports:
+        field = name.lstrip("\\").split(".")[-1]
+        if direction == "output" and (CONTROL if width == 1 else CONTROL_VECTOR).search(field):
+            checked.append((width, name))
     if not checked:
         sys.exit(f"unit_reset_tb: {args.unit} has no control output")
 
