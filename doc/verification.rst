@@ -684,6 +684,12 @@ Gate-level results
      - the netlist passes, with its 3 control outputs known in all 80
        cycles after a one-edge reset. The deliberate test bug is not
        caught, so the target fails
+   * - ``make gate-reset BUILD=small GATE_UNIT=kok_issue``
+     - small ``kok_issue``, 111,743 cells
+     - the netlist passes, with its 14 control outputs known in all 80
+       cycles after a one-edge reset. The deliberate test bug is caught
+       (``issue_in.credit`` unknown in the first cycle after reset). Icarus
+       took 88 s for both netlists and 1.1 GB
    * - ``verilator --cc --build`` with the flags of ``gate-test``, library
        only
      - small ``kok_rename``, 15,346 cells
