@@ -640,11 +640,13 @@ is tied low. This is a deliberate test bug, and the target fails unless the
 testbench reports it.
 
 ``GATE_UNIT=<unit>`` checks one unit netlist alone. ``dv/gate/unit_reset_tb.py``
-writes its testbench from the netlist's port list. Every input is zero, and
-the outputs checked are those whose name ends in ``valid``, ``ready``,
-``credit``, ``busy``, ``done``, ``squash``, ``pending``, ``grant``,
-``stall``, ``full`` or ``empty``. Its deliberate test bug ties low every
-cell input on the unit's ``rst``.
+writes its testbench from the netlist's port list. Every input is zero. The
+outputs checked are the one-bit outputs whose name ends in ``valid``,
+``ready``, ``credit``, ``busy``, ``done``, ``squash``, ``pending``,
+``grant``, ``stall``, ``full`` or ``empty``, and the wider ones whose name
+ends in ``valid``, ``ready``, ``credit``, ``busy`` or ``grant``. A wider
+port named ``done`` is the payload of a done interface and is not checked.
+Its deliberate test bug ties low every cell input on the unit's ``rst``.
 
 With idle inputs, a flop whose next value depends only on the inputs is
 known after the first edge even without a reset. The check therefore finds
@@ -680,18 +682,19 @@ Gate-level results
      - not run, because the lanes and the cross-lane unit have no netlist
        (see Build and sign-off flow, Synthesis)
    * - ``make gate-reset BUILD=small GATE_UNIT=kok_rename``
-     - small ``kok_rename``, 15,346 cells
+     - small ``kok_rename``, 15,346 cells, from
+       ``make synth BUILD=small SYNTH_TOP=kok_rename``
      - the netlist passes, with its 3 control outputs known in all 80
        cycles after a one-edge reset. The deliberate test bug is not
        caught, so the target fails
    * - ``make gate-reset BUILD=small GATE_UNIT=kok_issue``
-     - small ``kok_issue``, 111,743 cells
+     - small ``kok_issue``, 111,743 cells, from ``make synth BUILD=small``
      - the netlist passes, with its 14 control outputs known in all 80
        cycles after a one-edge reset. The deliberate test bug is caught
        (``issue_in.credit`` unknown in the first cycle after reset). Icarus
        took 88 s for both netlists and 1.1 GB
-   * - ``verilator --cc --build`` with the flags of ``gate-test``, library
-       only
+   * - ``verilator --cc --build`` with the cell models and optimization
+       flags of ``gate-test``, without tracing, library only
      - small ``kok_rename``, 15,346 cells
      - builds. Verilator took 27 s of processor time and 383 MB, and the
        C++ compile 104 s with two jobs
@@ -699,7 +702,8 @@ Gate-level results
 The Verilator figure is about 25 KB per cell, so the whole small block,
 which has 492,225 cells without its lanes and cross-lane unit, would need
 over 12 GB for Verilator alone. That was not tried on a machine shared
-with other jobs.
+with other jobs, and the build of the issue unit's netlist that would have
+checked the figure was not run either.
 
 Results
 -------
