@@ -162,6 +162,9 @@ synth:
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_SYN_DIR ?= $(SYNTH_DIR)
 GATE_UNIT ?=
+# Inputs of GATE_UNIT set to all ones when reset ends, such as the
+# ctrl.init_done that the block raises after register zeroing
+GATE_UNIT_HIGH ?=
 gate_netlist = $(GATE_SYN_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 GATE_NETLISTS = $(foreach part,$(or $(GATE_UNIT),$(SYNTH_UNITS) $(TOP)),$(call gate_netlist,$(part)))
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -195,7 +198,8 @@ gate-reset:
 	$(call gate_inputs_present,$(GATE_NETLISTS) $(GATE_CELLS))
 	rm -rf $(GATE_RESET_DIR)
 	mkdir -p $(GATE_RESET_DIR)
-	$(if $(GATE_UNIT),python3 dv/gate/unit_reset_tb.py --unit $(GATE_UNIT) $(GATE_NETLISTS) $(GATE_RESET_DIR)/tb.sv)
+	$(if $(GATE_UNIT),python3 dv/gate/unit_reset_tb.py --unit $(GATE_UNIT) \
+	  $(addprefix --high ,$(GATE_UNIT_HIGH)) $(GATE_NETLISTS) $(GATE_RESET_DIR)/tb.sv)
 	python3 dv/gate/drop_reset.py $(if $(GATE_UNIT),,--instance $(GATE_BUG_UNIT)) \
 	  $(lastword $(GATE_NETLISTS)) $(GATE_RESET_DIR)/bug.v
 	$(call gate_reset_build,netlist,$(GATE_NETLISTS))

@@ -646,7 +646,10 @@ outputs checked are the one-bit outputs whose name ends in ``valid``,
 ``grant``, ``stall``, ``full`` or ``empty``, and the wider ones whose name
 ends in ``valid``, ``ready``, ``credit``, ``busy`` or ``grant``. A wider
 port named ``done`` is the payload of a done interface and is not checked.
-Its deliberate test bug ties low every cell input on the unit's ``rst``.
+``GATE_UNIT_HIGH`` names inputs that are set to all ones when reset ends,
+such as the ``ctrl.init_done`` that the block raises after register
+zeroing. The deliberate test bug ties low every cell input on the unit's
+``rst``.
 
 With idle inputs, a flop whose next value depends only on the inputs is
 known after the first edge even without a reset. The check therefore finds
@@ -687,6 +690,13 @@ Gate-level results
      - the netlist passes, with its 3 control outputs known in all 80
        cycles after a one-edge reset. The deliberate test bug is not
        caught, so the target fails
+   * - ``make gate-reset BUILD=small GATE_UNIT=kok_rename
+       GATE_UNIT_HIGH=ctrl.init_done``
+     - the same
+     - the netlist passes. The deliberate test bug is caught
+       (``uop_in.ready`` unknown in the first cycle after reset), so with
+       every input at zero the unit's outputs were held known by the low
+       ``ctrl.init_done``
    * - ``make gate-reset BUILD=small GATE_UNIT=kok_issue``
      - small ``kok_issue``, 111,743 cells, from ``make synth BUILD=small``
      - the netlist passes, with its 14 control outputs known in all 80

@@ -15,6 +15,7 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;"
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--high", action="append", default=[], help="an input set to all ones when reset ends")
     parser.add_argument("netlist")
     parser.add_argument("output")
     args = parser.parse_args()
@@ -62,8 +63,13 @@ def main():
         if direction == "input" and name not in ("clk", "rst"):
             lines.append(f"    {signals[name]} = '0;")
     lines += ["    repeat (reset_cycles) @(negedge clk);",
-              "    rst = 1'b0;",
-              "    for (int cycle = 0; cycle < 80; cycle++) begin",
+              "    rst = 1'b0;"]
+    for field in args.high:
+        name = "\\" + field if "." in field else field
+        if (name not in signals or ("input", name) not in [(d, n) for d, _, n in ports]):
+            sys.exit(f"unit_reset_tb: {args.unit} has no input {field}")
+        lines.append(f"    {signals[name]} = '1;")
+    lines += ["    for (int cycle = 0; cycle < 80; cycle++) begin",
               "      @(negedge clk);"]
     for width, name in checked:
         label = name.lstrip("\\")
