@@ -642,10 +642,12 @@ testbench reports it.
 ``GATE_UNIT=<unit>`` checks one unit netlist alone. ``dv/gate/unit_reset_tb.py``
 writes its testbench from the netlist's port list. Every input is zero. The
 outputs checked are the one-bit outputs whose name ends in ``valid``,
-``ready``, ``credit``, ``busy``, ``done``, ``squash``, ``pending``,
-``grant``, ``stall``, ``full`` or ``empty``, and the wider ones whose name
-ends in ``valid``, ``ready``, ``credit``, ``busy`` or ``grant``. A wider
-port named ``done`` is the payload of a done interface and is not checked.
+``ready``, ``request``, ``credit``, ``busy``, ``done``, ``squash``,
+``hold``, ``taken``, ``pending``, ``grant``, ``stall``, ``full``,
+``empty`` or ``free``, and the wider ones whose name ends in ``valid``,
+``ready``, ``request``, ``credit``, ``busy``, ``grant``, ``free`` or
+``events``. A wider port named ``done`` is the payload of a done interface
+and is not checked.
 ``GATE_UNIT_HIGH`` names inputs that are set to all ones when reset ends,
 such as the ``ctrl.init_done`` that the block raises after register
 zeroing. The deliberate test bug ties low every cell input on the unit's
@@ -682,7 +684,7 @@ Gate-level results
      - Result
    * - ``make gate BUILD=small``
      - whole small block
-     - not run, because the lanes and the cross-lane unit have no netlist
+     - not run, because the block's netlists were not all made
        (see Build and sign-off flow, Synthesis)
    * - ``make gate-reset BUILD=small GATE_UNIT=kok_rename``
      - small ``kok_rename``, 15,346 cells, from
@@ -700,9 +702,19 @@ Gate-level results
    * - ``make gate-reset BUILD=small GATE_UNIT=kok_issue``
      - small ``kok_issue``, 111,743 cells, from ``make synth BUILD=small``
      - the netlist passes, with its 14 control outputs known in all 80
-       cycles after a one-edge reset. The deliberate test bug is caught
+       cycles. The deliberate test bug is caught
        (``issue_in.credit`` unknown in the first cycle after reset). Icarus
        took 88 s for both netlists and 1.1 GB
+   * - ``make gate-reset BUILD=small GATE_UNIT=kok_rob``
+     - small ``kok_rob``, 20,584 cells, from
+       ``make synth BUILD=small SYNTH_TOP=kok_rob``
+     - the netlist passes, with its 9 control outputs known in all 80
+       cycles. The deliberate test bug is caught (``alloc.credit``)
+   * - ``make gate-reset BUILD=small GATE_UNIT=kok_xlu``
+     - small ``kok_xlu``, 97,947 cells, from ``make synth BUILD=small``
+     - the netlist passes, with its 4 control outputs known in all 80
+       cycles. The deliberate test bug is caught (``cmd.xlu_free``).
+       Icarus took 73 s for both netlists and 1.0 GB
    * - ``verilator --cc --build`` with the cell models and optimization
        flags of ``gate-test``, without tracing, library only
      - small ``kok_rename``, 15,346 cells

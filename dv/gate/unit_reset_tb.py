@@ -6,8 +6,8 @@ import sys
 # Output ports checked for unknown values, by the last part of their name.
 # A wider port is checked only as a vector of flags or a credit count, so
 # the payload of a done interface (done.done) is left out.
-CONTROL = re.compile(r"(valid|ready|credit|busy|done|squash|pending|grant|stall|full|empty)$")
-CONTROL_VECTOR = re.compile(r"(valid|ready|credit|busy|grant)$")
+CONTROL = re.compile(r"(valid|ready|request|credit|busy|done|squash|hold|taken|pending|grant|stall|full|empty|free)$")
+CONTROL_VECTOR = re.compile(r"(valid|ready|request|credit|busy|grant|free|events)$")
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.MULTILINE)
 
