@@ -696,9 +696,9 @@ Gate-level results
        GATE_UNIT_HIGH=ctrl.init_done``
      - the same
      - the netlist passes. The deliberate test bug is caught
-       (``uop_in.ready`` unknown in the first cycle after reset), so with
-       every input at zero the unit's outputs were held known by the low
-       ``ctrl.init_done``
+       (``uop_in.ready`` unknown in the first cycle after reset). In the
+       run above, the low ``ctrl.init_done`` had held the unit's outputs
+       known
    * - ``make gate-reset BUILD=small GATE_UNIT=kok_issue``
      - small ``kok_issue``, 111,743 cells, from ``make synth BUILD=small``
      - the netlist passes, with its 14 control outputs known in all 80
