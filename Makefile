@@ -147,3 +147,44 @@ synth:
 	  $(foreach part,$(SYNTH_PARTS),--stat $(call synth_reports,$(part))/synth_stat.txt) \
 	  > $(SYNTH_TIMING)/summary.txt || status=1; \
 	cat $(SYNTH_TIMING)/summary.txt; exit $$status
+
+# LAYOUT
+# The OpenROAD flow lays out each part alone, from its netlist of make synth
+# and the same config and SDC, into build/$(BUILD)/pnr/<part>. Units of up to
+# about 40,000 cells are laid out whole. PNR_TOP=<unit or submodule> lays out
+# one part. A part is laid out again from a clean start whenever its netlist,
+# the config, the SDC or the corner report script is newer.
+.PHONY: pnr
+PNR_PARTS_small := kok_sequencer kok_rename kok_rob
+PNR_PARTS_large := kok_sequencer kok_rename kok_rob
+# These units are too large to lay out whole and have no split yet, so a run
+# of the whole build fails while any is left.
+PNR_MISSING := kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf kok_vpu
+PNR_TOP ?=
+PNR_PARTS := $(if $(PNR_TOP),$(PNR_TOP),$(PNR_PARTS_$(BUILD)))
+PNR_DIR := $(BUILD_DIR)/pnr
+# A layout of 30,000 cells needs about 6 GB, so each run is stopped at this
+# many gigabytes rather than starving the machine.
+PNR_MEMORY_GB ?= 8
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
+  BUILD=$(BUILD) DESIGN_NAME=$(1) NUM_CORES=2 \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(call synth_results,$(1))/1_2_yosys.v
+
+.PRECIOUS: $(SYNTH_DIR)/%/synth.done
+$(PNR_DIR)/%/pnr.done: $(SYNTH_DIR)/%/synth.done syn/config.mk syn/constraint.sdc syn/corners.tcl
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	TMPDIR=/tmp /usr/bin/time -v -o $(PNR_DIR)/$*/time.txt prlimit --as=$$(($(PNR_MEMORY_GB) << 30)) \
+	  $(call pnr_flow,$*) $(CURDIR)/$(PNR_DIR)/$*/logs/asap7/$*/base/6_report.log
+	touch $@
+
+# Parts are laid out one after another. A part that fails leaves the others
+# to run, and the report then fails on its missing reports.
+pnr:
+	@status=0; for part in $(PNR_PARTS); do \
+	  $(MAKE) --no-print-directory $(PNR_DIR)/$$part/pnr.done || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(foreach part,$(PNR_PARTS),$(PNR_DIR)/$(part)) || status=1; \
+	$(if $(PNR_TOP),,echo "not laid out: $(PNR_MISSING)"; status=1;) \
+	exit $$status

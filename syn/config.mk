@@ -46,3 +46,10 @@ export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# LAYOUT
+# Units are laid out at 40% core utilization, with room for the buffers and
+# hold cells that timing repair adds at both corners.
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corners.tcl
