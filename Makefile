@@ -163,8 +163,9 @@ PNR_MISSING := kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf kok_vpu
 PNR_TOP ?=
 PNR_PARTS := $(if $(PNR_TOP),$(PNR_TOP),$(PNR_PARTS_$(BUILD)))
 PNR_DIR := $(BUILD_DIR)/pnr
-# A layout of 30,000 cells needs about 6 GB, so each run is stopped at this
-# many gigabytes rather than starving the machine.
+# Each run may map at most this many gigabytes, so a runaway run fails
+# instead of starving the machine. About 60,000 cells need 18 GB on ASAP7,
+# so a part past about 25,000 cells may need a higher limit.
 PNR_MEMORY_GB ?= 8
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
