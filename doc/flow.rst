@@ -65,6 +65,12 @@ Targets
        450 MHz, with a per-unit report (see Synthesis below)
      - a failed synthesis or a missing report section. Negative slack is
        printed as a list of failing paths
+   * - ``pnr``
+     - the OpenROAD flow's layout of each part from its synthesis netlist,
+       to the final report at both corners (see Layout below)
+     - negative setup or hold slack at either corner, a router DRC
+       violation, an unrouted net, a failed run, a missing report section,
+       or a unit that is not laid out
 
 Continuous integration
 ----------------------
@@ -902,97 +908,39 @@ The small build was synthesized part by part with the rules of
 ``make synth BUILD=small``, one part at a time, on a machine shared with
 other jobs. The block was then timed with the netlists that existed, and
 the parts without a netlist were linked as black boxes, so the target
-reports the block as incomplete. Each figure below was measured with the
-rules and scripts of ``make synth BUILD=small``. The timing step was run on
-its own, because the target would have started the missing parts again.
+reports the block as incomplete. ``make pnr BUILD=small PNR_TOP=kok_rename`` was run once, on a machine
+shared with other jobs, from a netlist of 15,346 cells and 1,918 um2. It
+reached detailed route with no negative slack at either corner and was not
+finished when this note was written:
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 12 14 22 22
+   :widths: 40 20 20 20
 
-   * - Part
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-     - Synthesis time
-     - Peak memory
-   * - ``kok_sequencer``
-     - 6,443
-     - 829
-     - 488.7
-     - 1 min 14 s
-     - 0.2 GB
-   * - ``kok_rename``
-     - 14,206
-     - 1,727
-     - 858.0
-     - 1 min 21 s
-     - 0.2 GB
-   * - ``kok_rob``
-     - 21,229
-     - 2,852
-     - 1149.1
-     - 24 s
-     - 0.3 GB
-   * - ``kok_issue``
-     - 112,178
-     - 13,816
-     - 270.7
-     - 9 min 0 s
-     - 1.2 GB
-   * - ``kok_lane`` (two)
-     - not finished
-     -
-     -
-     -
-     -
-   * - ``kok_xlu``
-     - not finished
-     -
-     -
-     -
-     -
-   * - ``kok_vlsu``
-     - 189,044
-     - 23,730
-     - 154.3
-     - 16 min 15 s
-     - 2.6 GB
-   * - ``kok_lbuf``
-     - 130,230
-     - 18,917
-     - 700.2
-     - 4 min 17 s
-     - 0.9 GB
-   * - ``kok_vpu`` top level
-     - 18,895
-     - 2,533
-     - 126.8
-     - 31 s
-     - 0.2 GB
+   * - Stage
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Time
+   * - placement
+     - 518.1
+     - 50.3
+     - 4 min
+   * - CTS, 641 hold buffers added
+     - 504.5
+     - 0.3
+     - 2 min
+   * - global route
+     - 480.2
+     - 16.4
+     - 15 min
 
-Without the lanes and the cross-lane unit, the block has 492,225 cells,
-64,404 um2 of cell and macro area and 63,959 flops. The slack is that of
-the paths captured in the part, timed in the block. The top level also holds the paths to the output ports. The worst path of
-the block has 126.8 ps of slack, from ``u_vlsu/u_stq.tail[0]`` to the
-``status_busy`` port, and no timed path fails. Paths into and out of the
-missing parts are not timed.
+These are the flow's merged figures over both corners, from its stage
+metrics. The final per-corner slack, DRC count and unrouted nets are not
+yet known, so the rename unit has not passed ``make pnr``.
 
-The lane and the cross-lane unit were first run under a limit of 6 GB.
-Both stopped in Yosys's coarse optimization when they reached it, after
-6 minutes (lane) and 2 minutes (cross-lane unit), with Yosys's
-multiplexer-tree and constant-folding loop past its 340th pass. Their
-runs under the 12 GB limit were not reached. Mapping is the other long
-step: ABC took about 6 minutes on the 157,000 gates of the small issue unit
-and about 10 minutes on the 157,000 gates of the small load-store unit.
+Not run:
 
-The large build's lane, issue unit, load-store unit and line buffer are two
-to four times the size of the small build's, and ``make synth BUILD=large``
-was not run with this flow, so the large build has no figures. Its
-load-store unit also stops at the memory check (see RAM arrays). Mapping
-each unit with its submodules kept apart (the flow's
-``SYNTH_HIERARCHICAL``) would give ABC smaller problems. It has not been
-tried.
-
-Hold, the fast corner and post-layout timing are not checked by
-``make synth``.
+- ``kok_sequencer`` and ``kok_rob`` on the small build, whose layouts
+  waited for synthesis
+- every part of the large build
+- the units without a split and the top level (see Split of the block)
