@@ -908,7 +908,231 @@ The small build was synthesized part by part with the rules of
 ``make synth BUILD=small``, one part at a time, on a machine shared with
 other jobs. The block was then timed with the netlists that existed, and
 the parts without a netlist were linked as black boxes, so the target
-reports the block as incomplete. ``make pnr BUILD=small PNR_TOP=kok_rename`` was run once, on a machine
+reports the block as incomplete. Each figure below was measured with the
+rules and scripts of ``make synth BUILD=small``. The timing step was run on
+its own, because the target would have started the missing parts again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 14 22 22
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Synthesis time
+     - Peak memory
+   * - ``kok_sequencer``
+     - 6,443
+     - 829
+     - 488.7
+     - 1 min 14 s
+     - 0.2 GB
+   * - ``kok_rename``
+     - 14,206
+     - 1,727
+     - 858.0
+     - 1 min 21 s
+     - 0.2 GB
+   * - ``kok_rob``
+     - 21,229
+     - 2,852
+     - 1149.1
+     - 24 s
+     - 0.3 GB
+   * - ``kok_issue``
+     - 112,178
+     - 13,816
+     - 270.7
+     - 9 min 0 s
+     - 1.2 GB
+   * - ``kok_lane`` (two)
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``kok_xlu``
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``kok_vlsu``
+     - 189,044
+     - 23,730
+     - 154.3
+     - 16 min 15 s
+     - 2.6 GB
+   * - ``kok_lbuf``
+     - 130,230
+     - 18,917
+     - 700.2
+     - 4 min 17 s
+     - 0.9 GB
+   * - ``kok_vpu`` top level
+     - 18,895
+     - 2,533
+     - 126.8
+     - 31 s
+     - 0.2 GB
+
+Without the lanes and the cross-lane unit, the block has 492,225 cells,
+64,404 um2 of cell and macro area and 63,959 flops. The slack is that of
+the paths captured in the part, timed in the block. The top level also holds the paths to the output ports. The worst path of
+the block has 126.8 ps of slack, from ``u_vlsu/u_stq.tail[0]`` to the
+``status_busy`` port, and no timed path fails. Paths into and out of the
+missing parts are not timed.
+
+The lane and the cross-lane unit were first run under a limit of 6 GB.
+Both stopped in Yosys's coarse optimization when they reached it, after
+6 minutes (lane) and 2 minutes (cross-lane unit), with Yosys's
+multiplexer-tree and constant-folding loop past its 340th pass. Their
+runs under the 12 GB limit were not reached. Mapping is the other long
+step: ABC took about 6 minutes on the 157,000 gates of the small issue unit
+and about 10 minutes on the 157,000 gates of the small load-store unit.
+
+The large build's lane, issue unit, load-store unit and line buffer are two
+to four times the size of the small build's, and ``make synth BUILD=large``
+was not run with this flow, so the large build has no figures. Its
+load-store unit also stops at the memory check (see RAM arrays). Mapping
+each unit with its submodules kept apart (the flow's
+``SYNTH_HIERARCHICAL``) would give ABC smaller problems. It has not been
+tried.
+
+Hold, the fast corner and post-layout timing are not checked by
+``make synth``.
+
+Layout
+------
+
+``make pnr`` lays out the build part by part with the stock OpenROAD flow,
+from the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis.
+Each part starts from its own netlist of ``make synth`` (the flow's
+``SYNTH_NETLIST_FILES``), which is made first if it is missing or stale,
+and runs through floorplan, macro placement, placement, CTS, global and
+detailed route and the final report into ``build/$(BUILD)/pnr/<part>``.
+``PNR_TOP=<unit or submodule>`` lays out one part, for example
+``make pnr BUILD=small PNR_TOP=kok_rename``. The parts run one after
+another, each with two threads and under an address-space limit of
+``PNR_MEMORY_GB`` gigabytes (8 unless set). A part is laid out again from a
+clean start whenever its netlist, the config, the SDC or
+``syn/corners.tcl`` is newer. GNU ``time`` must be installed as
+``/usr/bin/time``.
+
+The layout settings in ``syn/config.mk`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Reason
+   * - ``CORE_UTILIZATION = 40``
+     - leaves room for the buffers and hold cells that timing repair adds
+       at both corners
+   * - ``PLACE_DENSITY = 0.60``
+     - the platform's default, set here so that every part uses the same
+   * - ``POST_FINAL_REPORT_TCL = syn/corners.tcl``
+     - adds the slack of each corner, the unrouted nets and the logic cells
+       to the final report
+
+The SDC gives every input and output port separate minimum and maximum
+delays (see Constraints). After CTS the clock is propagated, and the reset
+is timed like any other input. There is no clock uncertainty.
+
+Split of the block
+~~~~~~~~~~~~~~~~~~
+
+One run lays out at most about 40,000 cells, because 60,000 cells on ASAP7
+need about 18 GB and 30,000 cells take about an hour to route. Units under
+that size are laid out whole. The split is taken from the cell counts of
+``make synth``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Small build cells
+     - Layout
+   * - ``kok_sequencer``
+     - 6,443
+     - whole, on both builds
+   * - ``kok_rename``
+     - 15,532
+     - whole, on both builds
+   * - ``kok_rob``
+     - 20,962
+     - whole, on both builds
+   * - ``kok_issue``
+     - 112,178
+     - no split yet
+   * - ``kok_lane``
+     - about 160,000 (large build)
+     - no split yet, planned by pipes and banks
+   * - ``kok_xlu``
+     - not synthesized
+     - no split yet
+   * - ``kok_vlsu``
+     - 189,044
+     - no split yet
+   * - ``kok_lbuf``
+     - 130,230
+     - no split yet
+   * - ``kok_vpu`` top level
+     - 18,895
+     - not laid out, because its units are black boxes without layout
+       views
+
+The large build has not been synthesized by unit, so its sequencer, rename
+and reorder buffer units are laid out whole on the assumption that they stay
+under 40,000 cells. The large build has more physical registers (64 against
+48) and checkpoints (8 against 4), which enlarges the rename unit. The
+larger units need their submodules laid out apart, or a reduced size, and
+their cell counts by submodule have not been measured. Until they have a
+split, ``make pnr`` without ``PNR_TOP`` lists them and fails. The address
+space limit of 8 GB fits about 25,000 cells at the memory rate above, so a
+larger part needs ``PNR_MEMORY_GB`` raised.
+
+Note that a submodule laid out alone takes its default parameters, which
+must then match its instances in the unit. A unit laid out alone has the
+block's port constraints on its own ports, which stand for its neighbours
+only roughly (see Constraints).
+
+The fast-corner library of simple cells in the platform is of a later
+release than its slow-corner one, and OpenSTA does not match the arcs of
+the XOR, XNOR and half-adder cells between the two (warning ``STA-1111``,
+28 arcs). The fast library's arcs without a match are dropped.
+``report_dcalc`` on two ``XOR2x2`` instances of the rename unit gives the
+fast library's delays at the fast corner (about half of the slow ones), so
+the matched arcs are timed with fast data. We have not checked every arc of
+these cells, so fast-corner hold through them is not fully verified.
+
+Layout reports
+~~~~~~~~~~~~~~
+
+``scripts/pnr_report.py`` prints one line per part and fails the target on
+a failed part. It reads:
+
+- ``6_corners.rpt``, which ``syn/corners.tcl`` writes at the end of the
+  final report: the worst and total negative setup and hold slack of each
+  corner (``WC``, slow, and ``BC``, fast) on the extracted parasitics, the
+  signal nets of two or more pins that have no wire, and the count and
+  area of the cells other than fill and tap cells
+- the router's DRC count (``detailedroute__route__drc_errors`` in the flow's
+  ``5_2_route.json``)
+- the run time, peak memory and exit status of the whole flow, from
+  ``/usr/bin/time -v``
+
+A part passes with no negative setup or hold slack at either corner, no DRC
+violation and no unrouted net. A missing report or section, a line that the
+script does not understand or a flow that exited with an error fails it.
+
+Layout results
+~~~~~~~~~~~~~~
+
+``make pnr BUILD=small PNR_TOP=kok_rename`` was run once, on a machine
 shared with other jobs, from a netlist of 15,346 cells and 1,918 um2. It
 reached detailed route with no negative slack at either corner and was not
 finished when this note was written:
@@ -921,22 +1145,24 @@ finished when this note was written:
      - Setup slack (ps)
      - Hold slack (ps)
      - Time
-   * - placement
+   * - floorplan and placement
      - 518.1
      - 50.3
-     - 4 min
+     - 6 min 54 s
    * - CTS, 641 hold buffers added
      - 504.5
      - 0.3
-     - 2 min
-   * - global route
+     - 2 min 14 s
+   * - global route with timing repair
      - 480.2
      - 16.4
-     - 15 min
+     - 17 min 59 s
 
 These are the flow's merged figures over both corners, from its stage
-metrics. The final per-corner slack, DRC count and unrouted nets are not
-yet known, so the rename unit has not passed ``make pnr``.
+metrics. Each stage used under 0.8 GB. The detailed router needed 3.5 GB
+and had not finished its first pass after 20 minutes. The final per-corner
+slack, DRC count and unrouted nets are not yet known, so the rename unit
+has not passed ``make pnr``.
 
 Not run:
 
