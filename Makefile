@@ -243,3 +243,45 @@ gate-test: $(GATE_SIM) tests/$(GATE_PROGRAM).elf tests/$(GATE_PROGRAM).commits
 	./$(GATE_SIM) --elf tests/$(GATE_PROGRAM).elf --commits tests/$(GATE_PROGRAM).commits \
 	  --seed $(SEED) | tee $(GATE_DIR)/test.log | tail -3
 	grep -q 'kok_sim: PASS' $(GATE_DIR)/test.log
+
+# LAYOUT
+# The OpenROAD flow lays out each part alone, from its netlist of make synth
+# and the same config and SDC, into build/$(BUILD)/pnr/<part>. Units of up to
+# about 40,000 cells are laid out whole. PNR_TOP=<unit or submodule> lays out
+# one part. A part is laid out again from a clean start whenever its netlist,
+# the config, the SDC or the corner report script is newer.
+.PHONY: pnr
+PNR_PARTS_small := kok_sequencer kok_rename kok_rob
+PNR_PARTS_large := kok_sequencer kok_rename kok_rob
+# These units are too large to lay out whole and have no split yet, so a run
+# of the whole build fails while any is left.
+PNR_MISSING := kok_issue kok_lane kok_xlu kok_vlsu kok_lbuf kok_vpu
+PNR_TOP ?=
+PNR_PARTS := $(if $(PNR_TOP),$(PNR_TOP),$(PNR_PARTS_$(BUILD)))
+PNR_DIR := $(BUILD_DIR)/pnr
+# Each run may map at most this many gigabytes, so a runaway run fails
+# instead of starving the machine. About 60,000 cells need 18 GB on ASAP7,
+# so a part past about 25,000 cells may need a higher limit.
+PNR_MEMORY_GB ?= 8
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
+  BUILD=$(BUILD) DESIGN_NAME=$(1) NUM_CORES=2 \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(call synth_results,$(1))/1_2_yosys.v
+
+.PRECIOUS: $(SYNTH_DIR)/%/synth.done
+$(PNR_DIR)/%/pnr.done: $(SYNTH_DIR)/%/synth.done syn/config.mk syn/constraint.sdc syn/corners.tcl
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	TMPDIR=/tmp /usr/bin/time -v -o $(PNR_DIR)/$*/time.txt prlimit --as=$$(($(PNR_MEMORY_GB) << 30)) \
+	  $(call pnr_flow,$*) $(CURDIR)/$(PNR_DIR)/$*/logs/asap7/$*/base/6_report.log
+	touch $@
+
+# Parts are laid out one after another. A part that fails leaves the others
+# to run, and the report then fails on its missing reports.
+pnr:
+	@status=0; for part in $(PNR_PARTS); do \
+	  $(MAKE) --no-print-directory $(PNR_DIR)/$$part/pnr.done || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(foreach part,$(PNR_PARTS),$(PNR_DIR)/$(part)) || status=1; \
+	$(if $(PNR_TOP),,echo "not laid out: $(PNR_MISSING)"; status=1;) \
+	exit $$status

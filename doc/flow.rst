@@ -71,6 +71,12 @@ Targets
      - a missing netlist or cell model, an unknown or wrong control output
        after reset, a deliberate test bug that is not caught, or a failing
        program
+   * - ``pnr``
+     - the OpenROAD flow's layout of each part from its synthesis netlist,
+       to the final report at both corners (see Layout below)
+     - negative setup or hold slack at either corner, a router DRC
+       violation, an unrouted net, a failed run, a missing report section,
+       or a unit that is not laid out
 
 Continuous integration
 ----------------------
@@ -997,3 +1003,173 @@ Icarus warns that it does not support ``ifnone`` with an edge-sensitive
 path, in the specify block of the flop with asynchronous set and reset,
 which the netlists do not use. Verilator ignores the specify blocks (``-Wno-SPECIFYIGN``)
 and builds the flops from their UDP tables.
+Hold, the fast corner and post-layout timing are not checked by
+``make synth``.
+
+Layout
+------
+
+``make pnr`` lays out the build part by part with the stock OpenROAD flow,
+from the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis.
+Each part starts from its own netlist of ``make synth`` (the flow's
+``SYNTH_NETLIST_FILES``), which is made first if it is missing or stale,
+and runs through floorplan, macro placement, placement, CTS, global and
+detailed route and the final report into ``build/$(BUILD)/pnr/<part>``.
+``PNR_TOP=<unit or submodule>`` lays out one part, for example
+``make pnr BUILD=small PNR_TOP=kok_rename``. The parts run one after
+another, each with two threads and under an address-space limit of
+``PNR_MEMORY_GB`` gigabytes (8 unless set). A part is laid out again from a
+clean start whenever its netlist, the config, the SDC or
+``syn/corners.tcl`` is newer. GNU ``time`` must be installed as
+``/usr/bin/time``.
+
+The layout settings in ``syn/config.mk`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Reason
+   * - ``CORE_UTILIZATION = 40``
+     - leaves room for the buffers and hold cells that timing repair adds
+       at both corners
+   * - ``PLACE_DENSITY = 0.60``
+     - the platform's default, set here so that every part uses the same
+   * - ``POST_FINAL_REPORT_TCL = syn/corners.tcl``
+     - adds the slack of each corner, the unrouted nets and the logic cells
+       to the final report
+
+The SDC gives every input and output port separate minimum and maximum
+delays (see Constraints). After CTS the clock is propagated, and the reset
+is timed like any other input. There is no clock uncertainty.
+
+Split of the block
+~~~~~~~~~~~~~~~~~~
+
+One run lays out at most about 40,000 cells, because 60,000 cells on ASAP7
+need about 18 GB and 30,000 cells take about an hour to route. Units under
+that size are laid out whole. The split is taken from the cell counts of
+``make synth``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Small build cells
+     - Layout
+   * - ``kok_sequencer``
+     - 6,443
+     - whole, on both builds
+   * - ``kok_rename``
+     - 15,532
+     - whole, on both builds
+   * - ``kok_rob``
+     - 20,962
+     - whole, on both builds
+   * - ``kok_issue``
+     - 112,178
+     - no split yet
+   * - ``kok_lane``
+     - about 160,000 (large build)
+     - no split yet, planned by pipes and banks
+   * - ``kok_xlu``
+     - not synthesized
+     - no split yet
+   * - ``kok_vlsu``
+     - 189,044
+     - no split yet
+   * - ``kok_lbuf``
+     - 130,230
+     - no split yet
+   * - ``kok_vpu`` top level
+     - 18,895
+     - not laid out, because its units are black boxes without layout
+       views
+
+The large build has not been synthesized by unit, so its sequencer, rename
+and reorder buffer units are laid out whole on the assumption that they stay
+under 40,000 cells. The large build has more physical registers (64 against
+48) and checkpoints (8 against 4), which enlarges the rename unit. The
+larger units need their submodules laid out apart, or a reduced size, and
+their cell counts by submodule have not been measured. Until they have a
+split, ``make pnr`` without ``PNR_TOP`` lists them and fails. The address
+space limit of 8 GB fits about 25,000 cells at the memory rate above, so a
+larger part needs ``PNR_MEMORY_GB`` raised.
+
+Note that a submodule laid out alone takes its default parameters, which
+must then match its instances in the unit. A unit laid out alone has the
+block's port constraints on its own ports, which stand for its neighbours
+only roughly (see Constraints).
+
+The fast-corner library of simple cells in the platform is of a later
+release than its slow-corner one, and OpenSTA does not match the arcs of
+the XOR, XNOR and half-adder cells between the two (warning ``STA-1111``,
+28 arcs). The fast library's arcs without a match are dropped.
+``report_dcalc`` on two ``XOR2x2`` instances of the rename unit gives the
+fast library's delays at the fast corner (about half of the slow ones), so
+the matched arcs are timed with fast data. We have not checked every arc of
+these cells, so fast-corner hold through them is not fully verified.
+
+Layout reports
+~~~~~~~~~~~~~~
+
+``scripts/pnr_report.py`` prints one line per part and fails the target on
+a failed part. It reads:
+
+- ``6_corners.rpt``, which ``syn/corners.tcl`` writes at the end of the
+  final report: the worst and total negative setup and hold slack of each
+  corner (``WC``, slow, and ``BC``, fast) on the extracted parasitics, the
+  signal nets of two or more pins that have no wire, and the count and
+  area of the cells other than fill and tap cells
+- the router's DRC count (``detailedroute__route__drc_errors`` in the flow's
+  ``5_2_route.json``)
+- the run time, peak memory and exit status of the whole flow, from
+  ``/usr/bin/time -v``
+
+A part passes with no negative setup or hold slack at either corner, no DRC
+violation and no unrouted net. A missing report or section, a line that the
+script does not understand or a flow that exited with an error fails it.
+
+Layout results
+~~~~~~~~~~~~~~
+
+``make pnr BUILD=small PNR_TOP=kok_rename`` was run once, on a machine
+shared with other jobs, from a netlist of 15,346 cells and 1,918 um2. It
+reached detailed route with no negative slack at either corner and was not
+finished when this note was written:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Stage
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Time
+   * - floorplan and placement
+     - 518.1
+     - 50.3
+     - 6 min 54 s
+   * - CTS, 641 hold buffers added
+     - 504.5
+     - 0.3
+     - 2 min 14 s
+   * - global route with timing repair
+     - 480.2
+     - 16.4
+     - 17 min 59 s
+
+These are the flow's merged figures over both corners, from its stage
+metrics. Each stage used under 0.8 GB. The detailed router needed 3.5 GB
+and had not finished its first pass after 20 minutes. The final per-corner
+slack, DRC count and unrouted nets are not yet known, so the rename unit
+has not passed ``make pnr``.
+
+Not run:
+
+- ``kok_sequencer`` and ``kok_rob`` on the small build, whose layouts
+  waited for synthesis
+- every part of the large build
+- the units without a split and the top level (see Split of the block)
