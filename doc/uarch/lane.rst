@@ -440,17 +440,26 @@ The multiplier is an array of signed 17x17 multipliers, one per pair of
 above bit 63 and spans two 32-bit elements are left out, because no op
 reads them (``vmulh*`` and ``vsmul`` do not exist at SEW 64). Each chunk is extended with its sign bit when it is the
 top chunk of a signed element and with zero otherwise. At SEW 8 each
-multiplier takes one byte element. M1 forms the partial products. M2 places
-them in a 128-bit product space, where element e of width W owns bits 2We to
-2We+2W−1, and reduces them together with the addend and a rounding or
-negation constant in a carry-save tree whose carries stop at element
-boundaries. M3 makes the final carry-propagate add, selects the low, high or
-vsmul bits of each element and applies vsmul rounding and saturation.
+multiplier takes one byte element. In M1 each multiplier forms its 17
+Baugh-Wooley partial products and reduces them to a carry-save pair, whose
+sum is the product plus 2^33. M2 places both rows of every pair in a 128-bit
+product space, where element e of width W owns bits 2We to 2We+2W−1, and
+reduces them together with the addend and a constant in a carry-save tree
+whose carries stop at element boundaries. The constant takes out the 2^33 of
+each pair and adds the vsmul rounding increment or the negation correction.
+M3 makes the final carry-propagate add, selects the low, high or vsmul bits
+of each element and applies vsmul rounding and saturation.
+
+No carry-propagate add is made in M1 because a spread operand reaches the
+lane from the operand network's registers late in M1. Stopping at the
+carry-save pair gives M1 room for that arrival, and M2 takes the second row
+of each pair at the cost of two more tree levels.
 
 The addend enters one cycle after a and b, so the issue unit can read old vd
 a cycle later than the sources. For ``vmadd`` and ``vnmsub`` the pipe feeds
 old vd on b and vs2 on ``addend``. ``vnmsac`` and ``vnmsub`` subtract the
-product by inverting the partial products and adding their count.
+product by inverting both rows of every pair in M2 and correcting the
+constant.
 
 .. list-table:: ``kok_lane_mac`` ports
    :header-rows: 1

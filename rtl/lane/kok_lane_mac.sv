@@ -30,11 +30,13 @@ module kok_lane_mac
   localparam int unsigned FACTOR_W = CHUNK + 1;  // chunk with its sign
   localparam int unsigned PRODUCT_W = 2 * FACTOR_W;
   localparam int unsigned SPACE = 2 * BITS;  // product space, element e of width W at 2We
-  localparam int unsigned TERMS = UNITS + 2;  // partial products, addend, constant
+  localparam int unsigned TERMS = 2 * UNITS + 2;  // product rows, addend, constant
+  localparam int unsigned ROWS = FACTOR_W;  // partial products of one multiplier
 
   typedef logic [BITS-1:0] beat_t;
   typedef logic [SPACE-1:0] space_t;
   typedef logic [BYTES-1:0] bytes_t;
+  typedef logic [PRODUCT_W-1:0] product_t;
 
   typedef enum logic [1:0] {
     TAKE_LOW,
@@ -73,21 +75,93 @@ module kok_lane_mac
     return (CHUNK * i) / 32 == (CHUNK * j) / 32 || CHUNK * (i + j) < BITS;
   endfunction
 
-  function automatic int unsigned needed_units();
-    int unsigned count = 0;
-    for (int unsigned i = 0; i < CHUNKS; i++) begin
-      for (int unsigned j = 0; j < CHUNKS; j++) count += int'(unit_needed(i, j));
+  // Bits of the product space that a multiplier's rows fill at a work SEW:
+  // the field of its element, or nothing where that SEW leaves it unused.
+  // At SEW 8 only the low 16 bits of a product are kept.
+  function automatic space_t unit_field(sew_e width, int unsigned i, int unsigned j);
+    int unsigned shift;
+    int unsigned bits;
+    if (!unit_needed(i, j)) return '0;
+    if (width == SEW_8) begin
+      if (byte_element(i, j) < 0) return '0;
+      return space_t'(16'hffff) << (16 * byte_element(i, j));
     end
-    return count;
+    shift = int'(width) - 1;
+    bits  = 16 << width;
+    if ((i >> shift) != (j >> shift)) return '0;
+    return ({SPACE{1'b1}} >> (SPACE - bits)) << ((i >> shift) * bits);
   endfunction
 
-  // Terms per product field, for the negation constant.
-  function automatic int unsigned field_terms(sew_e width);
-    unique case (width)
-      SEW_8, SEW_16: return 1;
-      SEW_32: return 4;
-      default: return needed_units();
-    endcase
+  function automatic int unsigned level_terms(int unsigned inputs, int unsigned level);
+    int unsigned terms = inputs;
+    for (int unsigned l = 0; l < level; l++) terms = 2 * (terms / 3) + terms % 3;
+    return terms;
+  endfunction
+
+  function automatic int unsigned tree_levels(int unsigned inputs);
+    int unsigned levels = 0;
+    while (level_terms(inputs, levels) > 2) levels++;
+    return levels;
+  endfunction
+
+  localparam int unsigned ROW_LEVELS = tree_levels(ROWS);
+  localparam int unsigned LEVELS = tree_levels(TERMS);
+
+  // Baugh-Wooley rows of a signed product. The rows sum to the product plus
+  // 2^(PRODUCT_W-1), and the sum stays below 2^PRODUCT_W, so no carry is
+  // lost at the top of a row.
+  function automatic product_t partial_row(logic [FACTOR_W-1:0] x, logic [FACTOR_W-1:0] y,
+                                           int unsigned j);
+    logic [FACTOR_W-1:0] inverted;
+    logic [FACTOR_W-1:0] bits;
+    product_t row;
+    if (j == FACTOR_W - 1) inverted = {1'b0, {(FACTOR_W - 1) {1'b1}}};
+    else inverted = {1'b1, {(FACTOR_W - 1) {1'b0}}};
+    bits = ({FACTOR_W{y[j]}} & x) ^ inverted;
+    row  = product_t'(bits) << j;
+    if (j == 0) row[FACTOR_W] = 1'b1;
+    return row;
+  endfunction
+
+  function automatic product_t row_sum(product_t x, product_t y, product_t z);
+    return x ^ y ^ z;
+  endfunction
+
+  function automatic product_t row_carry(product_t x, product_t y, product_t z);
+    return ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  // Constant term of the M2 tree. Every multiplier in a field adds
+  // -2^(PRODUCT_W-1) at its weight, or 2 + 2^(PRODUCT_W-1) when both of its
+  // rows are inverted for a subtracted product. vsmul adds its rounding
+  // increment below bit SEW-1.
+  function automatic space_t tree_constant(sew_e width, logic subtract, logic round);
+    space_t constant = '0;
+    int unsigned bits = 16 << width;
+    int unsigned element_bits = 8 << width;
+    int unsigned shift = width == SEW_8 ? 0 : int'(width) - 1;
+    for (int unsigned f = 0; f < SPACE / bits; f++) begin
+      space_t field;
+      field = '0;
+      if (width == SEW_8) begin
+        if (subtract) field = space_t'(2);
+      end else begin
+        for (int unsigned i = 0; i < CHUNKS; i++) begin
+          for (int unsigned j = 0; j < CHUNKS; j++) begin
+            if (unit_needed(i, j) && (i >> shift) == f && (j >> shift) == f) begin
+              int unsigned offset;
+              offset = CHUNK * (i + j) - f * bits;
+              if (subtract) field += space_t'(2) + (space_t'(1) << (offset + PRODUCT_W - 1));
+              else field -= space_t'(1) << (offset + PRODUCT_W - 1);
+            end
+          end
+        end
+      end
+      if (round) field += space_t'(1) << (element_bits - 2);
+      field &= {SPACE{1'b1}} >> (SPACE - bits);
+      constant |= field << (f * bits);
+    end
+    return constant;
   endfunction
 
   function automatic space_t csa_sum(space_t x, space_t y, space_t z);
@@ -97,20 +171,6 @@ module kok_lane_mac
   function automatic space_t csa_carry(space_t x, space_t y, space_t z, space_t starts);
     return ((x & y) | (x & z) | (y & z)) << 1 & ~starts;
   endfunction
-
-  function automatic int unsigned level_terms(int unsigned level);
-    int unsigned terms = TERMS;
-    for (int unsigned l = 0; l < level; l++) terms = 2 * (terms / 3) + terms % 3;
-    return terms;
-  endfunction
-
-  function automatic int unsigned tree_levels();
-    int unsigned levels = 0;
-    while (level_terms(levels) > 2) levels++;
-    return levels;
-  endfunction
-
-  localparam int unsigned LEVELS = tree_levels();
 
   // M1 DECODE
   // The work width is 2*SEW for widening ops, whose narrow sources are
@@ -147,9 +207,13 @@ module kok_lane_mac
   end
 
   // M1 MULTIPLIERS
+  // Each multiplier stops at a carry-save pair, and the M2 tree adds the
+  // pairs. Leaving out the carry-propagate add lets the spread operands,
+  // which arrive late in M1, reach the product registers.
   beat_t a_work;
   beat_t b_work;
-  logic [PRODUCT_W-1:0] product[UNITS];
+  product_t product_sum[UNITS];
+  product_t product_carry[UNITS];
   bytes_t both_minimum;
 
   assign a_work = widening ? extend(a, work_sew, a_signed) : a;
@@ -181,9 +245,33 @@ module kok_lane_mac
           end
         end
 
-        assign product[CHUNKS*i+j] = PRODUCT_W'($signed(factor_a) * $signed(factor_b));
+        product_t row[ROW_LEVELS+1][ROWS]  /* verilator split_var */;
+
+        for (genvar r = 0; r < ROWS; r++) begin : g_row_input
+          assign row[0][r] = partial_row(factor_a, factor_b, r);
+        end
+
+        for (genvar l = 0; l < ROW_LEVELS; l++) begin : g_row_level
+          localparam int unsigned IN = level_terms(ROWS, l);
+          localparam int unsigned GROUPS = IN / 3;
+
+          for (genvar g = 0; g < GROUPS; g++) begin : g_group
+            assign row[l+1][2*g]   = row_sum(row[l][3*g], row[l][3*g+1], row[l][3*g+2]);
+            assign row[l+1][2*g+1] = row_carry(row[l][3*g], row[l][3*g+1], row[l][3*g+2]);
+          end
+          for (genvar r = 0; r < IN % 3; r++) begin : g_pass
+            assign row[l+1][2*GROUPS+r] = row[l][3*GROUPS+r];
+          end
+          for (genvar u = level_terms(ROWS, l + 1); u < ROWS; u++) begin : g_unused
+            assign row[l+1][u] = '0;
+          end
+        end
+
+        assign product_sum[CHUNKS*i+j]   = row[ROW_LEVELS][0];
+        assign product_carry[CHUNKS*i+j] = row[ROW_LEVELS][1];
       end else begin : g_absent
-        assign product[CHUNKS*i+j] = '0;
+        assign product_sum[CHUNKS*i+j]   = '0;
+        assign product_carry[CHUNKS*i+j] = '0;
       end
     end
   end
@@ -209,7 +297,8 @@ module kok_lane_mac
 
   // M1 TO M2
   logic m2_valid;
-  logic [PRODUCT_W-1:0] m2_product[UNITS];
+  product_t m2_sum[UNITS];
+  product_t m2_carry[UNITS];
   sew_e m2_work_sew;
   vxrm_e m2_vxrm;
   take_e m2_take;
@@ -224,7 +313,8 @@ module kok_lane_mac
 
   always_ff @(posedge clk) begin
     if (valid) begin
-      m2_product <= product;
+      m2_sum <= product_sum;
+      m2_carry <= product_carry;
       m2_work_sew <= work_sew;
       m2_vxrm <= vxrm;
       m2_take <= take;
@@ -235,8 +325,8 @@ module kok_lane_mac
   end
 
   // M2 PLACEMENT
-  // Each partial product goes to its weight inside the field of its
-  // element, sign-extended to the top of the field, and inverted there for
+  // Both rows of each multiplier go to its weight inside the field of its
+  // element, zero-extended to the top of the field, and inverted there for
   // a subtracted product.
   space_t term[TERMS];
   space_t field_start;
@@ -250,61 +340,70 @@ module kok_lane_mac
 
   for (genvar i = 0; i < CHUNKS; i++) begin : g_place_row
     for (genvar j = 0; j < CHUNKS; j++) begin : g_place
-      localparam int ELEMENT8 = byte_element(i, j);
-      localparam int unsigned OFFSET = CHUNK * (i + j);
+      localparam int unsigned UNIT = CHUNKS * i + j;
+      localparam space_t FIELD[4] = '{
+          unit_field(SEW_8, i, j),
+          unit_field(SEW_16, i, j),
+          unit_field(SEW_32, i, j),
+          unit_field(SEW_64, i, j)
+      };
+      localparam int unsigned OFFSET[4] = '{
+          byte_element(i, j) < 0 ? 0 : 16 * byte_element(i, j),
+          CHUNK * (i + j),
+          CHUNK * (i + j),
+          CHUNK * (i + j)
+      };
 
-      always_comb begin
-        logic [1:0] element_shift;  // log2 of chunks per element
-        logic enabled;
-        int unsigned field_low;
-        int unsigned field_high;
-        element_shift = m2_work_sew == SEW_8 ? 2'd0 : 2'(m2_work_sew - 2'd1);
-        enabled = unit_needed(i, j) && (i >> element_shift) == (j >> element_shift);
-        field_low = (i >> element_shift) * field_bits;
-        field_high = field_low + field_bits;
-        term[CHUNKS*i+j] = '0;
-        if (m2_work_sew == SEW_8) begin
-          if (ELEMENT8 >= 0) begin
-            term[CHUNKS*i+j][16*ELEMENT8+:16] = m2_product[CHUNKS*i+j][15:0] ^ {16{m2_negate}};
-          end
-        end else begin
-          for (int unsigned p = 0; p < SPACE; p++) begin
-            if (enabled && p >= field_low && p < field_high) begin
-              if (int'(p) - int'(OFFSET) < 0) term[CHUNKS*i+j][p] = m2_negate;
-              else if (int'(p) - int'(OFFSET) < PRODUCT_W) begin
-                term[CHUNKS*i+j][p] = m2_product[CHUNKS*i+j][(p-OFFSET)%PRODUCT_W] ^ m2_negate;
-              end else begin
-                term[CHUNKS*i+j][p] = m2_product[CHUNKS*i+j][PRODUCT_W-1] ^ m2_negate;
-              end
-            end
+      space_t sum_placed  [4];
+      space_t carry_placed[4];
+
+      for (genvar w = 0; w < 4; w++) begin : g_width
+        assign sum_placed[w] = ((space_t'(m2_sum[UNIT]) << OFFSET[w]) & FIELD[w])
+            ^ (FIELD[w] & {SPACE{m2_negate}});
+        assign carry_placed[w] = ((space_t'(m2_carry[UNIT]) << OFFSET[w]) & FIELD[w])
+            ^ (FIELD[w] & {SPACE{m2_negate}});
+      end
+
+      assign term[2*UNIT]   = sum_placed[m2_work_sew];
+      assign term[2*UNIT+1] = carry_placed[m2_work_sew];
+    end
+  end
+
+  // Addend element e goes to the base of field e.
+  always_comb begin
+    int unsigned element_bits;
+    element_bits  = 8 << m2_work_sew;
+    term[2*UNITS] = '0;
+    for (int unsigned e = 0; e < BYTES; e++) begin
+      if (e < BITS / element_bits) begin
+        for (int unsigned k = 0; k < BITS; k++) begin
+          if (m2_accumulate && k < element_bits) begin
+            term[2*UNITS][(e*field_bits+k)%SPACE] = addend[(e*element_bits+k)%BITS];
           end
         end
       end
     end
   end
 
-  // Addend element e goes to the base of field e. The constant is the
-  // count of inverted terms for a subtracted product, or the rounding
-  // increment below bit SEW-1 for vsmul.
+  space_t plain_constant  [4];
+  space_t negated_constant[4];
+  space_t rounded_constant[4];
+
+  for (genvar w = 0; w < 4; w++) begin : g_constant
+    localparam space_t PLAIN = tree_constant(sew_e'(w), 1'b0, 1'b0);
+    localparam space_t NEGATED = tree_constant(sew_e'(w), 1'b1, 1'b0);
+    localparam space_t ROUNDED = tree_constant(sew_e'(w), 1'b0, 1'b1);
+
+    assign plain_constant[w]   = PLAIN;
+    assign negated_constant[w] = NEGATED;
+    assign rounded_constant[w] = ROUNDED;
+  end
+
   always_comb begin
-    int unsigned element_bits;
-    element_bits  = 8 << m2_work_sew;
-    term[UNITS]   = '0;
-    term[UNITS+1] = '0;
-    for (int unsigned e = 0; e < BYTES; e++) begin
-      if (e < BITS / element_bits) begin
-        for (int unsigned k = 0; k < BITS; k++) begin
-          if (m2_accumulate && k < element_bits) begin
-            term[UNITS][(e*field_bits+k)%SPACE] = addend[(e*element_bits+k)%BITS];
-          end
-        end
-        if (m2_negate) begin
-          term[UNITS+1] |= space_t'(field_terms(m2_work_sew)) << (e * field_bits);
-        end else if (m2_take == TAKE_SMUL && (m2_vxrm == VXRM_RNU || m2_vxrm == VXRM_RNE)) begin
-          term[UNITS+1] |= space_t'(1) << (e * field_bits + element_bits - 2);
-        end
-      end
-    end
+    if (m2_negate) term[2*UNITS+1] = negated_constant[m2_work_sew];
+    else if (m2_take == TAKE_SMUL && (m2_vxrm == VXRM_RNU || m2_vxrm == VXRM_RNE)) begin
+      term[2*UNITS+1] = rounded_constant[m2_work_sew];
+    end else term[2*UNITS+1] = plain_constant[m2_work_sew];
   end
 
   // M2 CARRY-SAVE TREE
@@ -317,7 +416,7 @@ module kok_lane_mac
   end
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    localparam int unsigned IN = level_terms(l);
+    localparam int unsigned IN = level_terms(TERMS, l);
     localparam int unsigned GROUPS = IN / 3;
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
@@ -329,7 +428,7 @@ module kok_lane_mac
     for (genvar r = 0; r < IN % 3; r++) begin : g_pass
       assign tree[l+1][2*GROUPS+r] = tree[l][3*GROUPS+r];
     end
-    for (genvar u = level_terms(l + 1); u < TERMS; u++) begin : g_unused
+    for (genvar u = level_terms(TERMS, l + 1); u < TERMS; u++) begin : g_unused
       assign tree[l+1][u] = '0;
     end
   end
