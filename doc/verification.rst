@@ -527,9 +527,8 @@ unit's checker modules bound, started from random initial state
 Three testbenches run shorter random loops in ``make test`` than in ``make
 soak``:
 
-- ``unit-exec`` runs 4,000 random instructions in the small build's ``make
-  test``, 1,200 in the large build's, where it is the longest job, and
-  12,000 in ``make soak``.
+- ``unit-exec`` runs 4,000 random instructions in ``make test`` and 12,000
+  in ``make soak``.
 - ``unit-seq`` runs half of its random decodes and random sequencer cycles
   in ``make test`` (``+random_percent=50``), which is 100,000 decodes in
   each of its three decode tests and 35,000 random sequencer cycles, and all
@@ -547,6 +546,16 @@ The other testbenches run the same length in both. ``unit-lanedp`` runs in
 ``lane_ref_pkg`` use no build parameter (they take only ``LANE_BEAT_BITS``
 and the operation, SEW and rounding-mode types from ``kok_pkg``, none of
 which depends on the build). The large build runs it in ``make soak``.
+
+``unit-exec``, ``unit-seq`` and ``unit-rename_rob`` also run in ``make
+test`` on the small build only. Their units differ between the builds only
+in sizes (lanes, VLEN, registers), which the large build's top-level
+programs exercise against Spike, and their model builds were the longest
+jobs of the large build's step. ``unit-vlsu``, ``unit-lbuf`` and
+``unit-xlu`` run on both builds, because the large build has its own
+generate blocks there (four element addresses per cycle, two lines per
+cycle, eight lanes in the operand network). ``make soak`` and ``make
+coverage`` run every testbench on both builds.
 
 Soak
 ----
@@ -578,8 +587,7 @@ It runs every unit testbench at its full length and the lines of
 - ``unit-seq`` with all of its random decodes and sequencer cycles, and
   ``unit-vlsu`` with its whole random programs, twice their length in
   ``make test``
-- on the large build, ``unit-exec`` with 12,000 random instructions, ten
-  times its length in the large build's ``make test``
+- on the large build, ``unit-exec``, ``unit-seq`` and ``unit-rename_rob``
 
 A line moves from ``tests.list`` to ``soak.list`` only while CI keeps a run
 of the same program, or of the same generator in the same configuration.

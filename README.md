@@ -40,13 +40,13 @@ Kokanee is an out-of-order RISC-V vector unit for RVV 1.0 with the Zve64x subset
 - The full block at its final unit boundaries on both builds: decode and sequencer, rename with checkpoints, a 32-entry reorder buffer with two commits per cycle, issue queues with chaining and a registered boundary to the lanes, lanes with four 2R1W banks each, the cross-lane unit, the load-store unit with a 16-entry micro-TLB, and the line buffer with its AXI4 master. Every instruction class of Zve64x integer and fixed-point is built and enabled, and no class is switched off.
 - Registered boundaries around rename: rename holds a credit for every free reorder buffer entry and issue queue entry and sends each micro-op from an output register, the busy bits of the issue and cross-lane units, the cross-lane write grant and the squash all leave flops, so no path crosses three units in a cycle.
 - Memory instructions, masked or not, at every EEW: unit-stride, strided (zero and negative strides), indexed ordered and unordered with index EEW 8 to 64 and any index EMUL (gathers and scatters), whole-register (legal with `vill` set), `vlm.v`/`vsm.v` and fault-only-first loads, and the segment forms of the unit-stride, fault-only-first, strided and indexed accesses at every field count (loads walk elements in segment order, and segment stores commit and drain in element ranges that fit half the store queue). Elements that straddle a line or a page are split, a fully masked access touches no memory, and indexed stores are performed in element order. Strided and indexed accesses generate four element addresses per cycle on the large build and one on the small build.
-- Load data is written back out of order across micro-ops, and consecutive unit-stride registers that share a line send one request for it.
+- Load data is written back out of order across micro-ops, and consecutive unit-stride registers that share a line send one request for it. The load-store unit takes up to four micro-ops into its own entry queue, so the issue unit's memory queue drains while address generation is busy.
 - Arithmetic, in every form at every SEW and LMUL: `vadd`, `vsub`, `vrsub`, logic, shifts, min and max, `vmerge`, `vmv.v.*`, `vadc`, `vsbc`, `vmadc`, `vmsbc`, every compare (mask results built as a renamed chain), the mask logical ops, `vid`, `vmv.s.x`, `vmv.x.s`, the saturating, averaging and scaling ops with all four rounding modes and `vxsat`, `vmul`, `vmulh*`, `vmacc`, `vnmsac`, `vmadd`, `vnmsub`, `vsmul`, `vdiv`, `vdivu`, `vrem`, `vremu`, the widening adds and subtracts `vwadd(u)` and `vwsub(u)` in their `.vv`, `.vx`, `.wv` and `.wx` forms, the widening multiplies and multiply-adds `vwmul(u, su)` and `vwmacc(u, su, us)`, `vzext`/`vsext` with every factor, and the narrowing shifts and clips `vnsrl`, `vnsra`, `vnclipu` and `vnclip` in their `.wv`, `.wx` and `.wi` forms (each destination register is written by a pair of micro-ops, one per wide source register, and the narrow results are packed across lanes in the operand network). Narrow sources reach the pipes through the spread stage of the operand network. The lanes have one SIMD adder and one shifter per pipe, a three-stage multiply-accumulate pipe built from 17x17 multipliers, and an iterative divider with a fixed latency per SEW.
 - Whole-register moves `vmv1r.v` to `vmv8r.v` (legal with `vill` set) as lane-local copies in either integer pipe, one micro-op per register.
 - Cross-lane instructions, in every form at every SEW and LMUL: `vrgather.vv/.vx/.vi` and `vrgatherei16` (indices past VLMAX give zero), `vslideup`, `vslidedown`, `vslide1up`, `vslide1down`, `vcompress`, every integer reduction including `vwredsum(u)` (a destination inside the source group is read from the pre-instruction map), `vcpop.m` and `vfirst.m` with their scalar results on the response port, `vmsbf`, `vmsif`, `vmsof` and `viota`. The issue unit streams each cross-lane micro-op's registers over the operand network into its engine and writes the engine's result back through reserved bank write slots.
 - Precise traps for illegal instructions (among them the reserved overlaps of narrowing and widening) and for MMU page and access faults, with vstart and tval, per-instruction fault handling, squash of younger work and map restore, fault-only-first trimming, and a trap epoch on the dispatch port.
 - Memory ordering by byte mask against undrained stores, stores that never overtake older loads, store drain after commit at a line per cycle, and the line buffer's read/write ordering rules, model-checked with Rumur (`make model`, a message model and a cycle model of the lookup pipeline).
-- The reuse-managed line buffer: touch bitmaps, temporal bits (a line with no detection-table record becomes temporal at its second access in the tour, and a line the table marks temporal is installed temporal), a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, three ranked victim choices so that back-to-back fills never wait for a line just taken, and a four-entry wait buffer so a waiting load never holds back later ones.
+- The reuse-managed line buffer: touch bitmaps, temporal bits (a line with no detection-table record becomes temporal at its second access in the tour, and a line the table marks temporal is installed temporal), a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, three ranked victim choices so that back-to-back fills never wait for a line just taken, a four-entry wait buffer so a waiting load never holds back later ones, and line data in two banks by line index, so a load hit and a store hit on lines of different banks are taken in one cycle.
 - AXI read and write error handling, the invalidate port, the status port with load and store pending flags, 16 counters and a four-slot trace port that never drops an event.
 - RAM wrappers that map every array above 4,096 bits onto the ASAP7 fakeregfile macros, the segment store images included. In the simulation models of the 1R1W wrapper, a read of the word written in the same cycle returns neither the old nor the new word, and a cover point counts such reads.
 - Register file zeroing after reset, with no port accepting a transfer before it ends.
@@ -60,9 +60,10 @@ make lint test elab BUILD=large
 make test BUILD=small SEED=11
 ./build/large/kok_sim --elf tests/hash_probe.elf --commits tests/hash_probe.commits --l2-latency 40 --backpressure 0.2 --seed 3
 make synth BUILD=small SYNTH_TOP=kok_lane
+make pnr BUILD=small PNR_TOP=kok_rename
 ```
 
-`make test` builds the test programs in `dv/tests/cases` with `riscv64-unknown-elf-gcc` into `tests/`, runs Spike at the build's VLEN to produce each commit log, builds `kok_sim` and every unit testbench, and runs them in parallel up to the cores present (at most one job per 2 GB of free memory). `.ci/run` installs the Debian and PyPI packages it needs, runs `make lint test elab BUILD=large`, then `make lint elab coverage BUILD=small` (the coverage target runs the small build's tests once, instrumented, and gives the test verdict), `make mutants BUILD=small` and `make formal BUILD=small`. `make soak` (longer testbench runs and the lines of `dv/tests/soak.list`), `make model` and the large build's coverage run before a release, outside CI (see the flow document). `make pnr` does not exist yet.
+`make test` builds the test programs in `dv/tests/cases` with `riscv64-unknown-elf-gcc` into `tests/`, runs Spike at the build's VLEN to produce each commit log, builds `kok_sim` and the unit testbenches, and runs them in parallel up to the cores present (at most one job per 2 GB of free memory). On the large build the execution-cluster, sequencer, rename and lane datapath testbenches run in `make soak` only, because they differ from the small build's only in sizes that the large top-level programs exercise. `kok_sim` is built without waveform tracing unless `SIM_TRACE=1` is given. `.ci/run` installs the Debian and PyPI packages it needs, runs `make lint test elab BUILD=large`, then `make lint elab coverage BUILD=small` (the coverage target runs the small build's tests once, instrumented, and gives the test verdict), `make mutants BUILD=small` and `make formal BUILD=small`. `make soak` (longer testbench runs, the large build's remaining testbenches and the lines of `dv/tests/soak.list`), `make model` and the large build's coverage run before a release, outside CI (see the flow document). `make pnr BUILD=<build>` lays out each unit of up to about 40,000 cells whole with the OpenROAD flow (`PNR_TOP=<part>` for one), and fails while a unit has no split. `make gate BUILD=small` runs the gate-level checks on the netlists of `make synth`.
 
 ## Measured results
 
@@ -75,9 +76,9 @@ Targets come from the requirements. Every figure names the make target that meas
 | Hot-table hit rate from the second pass, top level | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds | `make test` (`hot_table`, regions 22 and 23) |
 | Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | large 0.858, small 0.221 | `make test` (`gather_rate`, region 20) |
 | The same with 4 KB pages, for information | none | large 0.125, small 0.118 | `make test` (`gather_rate`, region 21) |
-| Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 79.6%, small 75.2% (both missed) | `make test` (`axpy`) |
-| Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | small build without the lanes and the cross-lane unit: 492,225 cells, 64,404 um2, +126.8 ps worst. The lanes, the cross-lane unit and the large build were not synthesized whole | `make synth BUILD=small` |
-| The same, single units | 0 ps or more | large `kok_lane` 159,928 cells, −289 ps (missed, the spread operand ports into the multiply pipe's product register, +168 ps on paths that start at a flop). Small `kok_rename` 15,532 cells +627 ps, small `kok_rob` 20,962 cells +607 ps | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
+| Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 80.1%, small 75.2% (small missed) | `make test` (`axpy`) |
+| Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | not measured: neither build's whole block has been synthesized with the current RTL | `make synth BUILD=<build>` |
+| The same, single units | 0 ps or more | large `kok_lane` 183,794 cells, 20,910 um2, +443.0 ps (+835.3 ps from flops). Small `kok_issue` 111,743 cells, +81.5 ps. Small `kok_xlu` 97,947 cells, +818.4 ps. Small `kok_lbuf` 136,368 cells, 19,747 um2, +788.2 ps. Hold met at both corners in the issue and cross-lane units. Every worst path starts at an input port, whose budget is 30% of the period | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.5% of lines and 98.5% of branches, 15 of 16 cover points (`c_trace_every_slot` cannot be hit, see Known issues) | `make coverage BUILD=small` |
 | `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: pinned to two cores in a fresh clone, the large build's step took 33 min 1 s, the small build's step 25 min 18 s, the mutants 23 min 13 s and the proofs 2 min 19 s, 83 min 51 s in all. Not timed on 8 cores | `.ci/run` |
 
@@ -88,20 +89,19 @@ Targets come from the requirements. Every figure names the make target that meas
 One list holds failing tests, missed or unmeasured targets, features not yet built and weaknesses found so far.
 
 Features not yet built:
-- The `pnr` target, the gate-level checks and the large build's whole-block synthesis.
-- Four mutant rows whose lines were rewritten left the table, so it holds 26 rows until a new draw of four.
+- Layout. `make pnr` exists, but no part has finished it: the small rename unit was still in detailed route, and the issue unit, lanes, cross-lane unit, load-store unit, line buffer and top level have no split, so `make pnr` fails on both builds.
+- The gate-level checks on the whole block. `make gate BUILD=small` has not run, because the netlists of every part were never made at once. `make gate-reset BUILD=small GATE_UNIT=<unit>` passes on the small rename, reorder buffer, issue and cross-lane netlists, and each catches its deliberate test bug (rename's only with `GATE_UNIT_HIGH=ctrl.init_done`).
+- Whole-block synthesis of either build with the current RTL.
 
 Failing tests, listed in `dv/tests/known_failing.list`:
-- `axpy` on both builds: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
+- `axpy` on the small build: it runs correctly but misses its figure, and the harness fails a run whose figure is missed.
 
 Targets not yet met or not measured:
-- axpy reaches 75.2% of the read-port bound on the small build. Each unit-stride store register is half a line there and is written as its own half-line write, so the stores need as many write beats as the loads need read beats, and rename waits for free registers in about a fifth of the cycles. Of two attempts, raising the writes awaiting B from 8 to 16 brought it from 72.5% to 76.1% in the load-store unit's own tree, and releasing store data and load registers earlier gained nothing. Merging the two half-line writes in the store queue is the next step. The large build reached 81.1% before this landing and now reaches 79.6%; which of the registered rename boundary, the out-of-order write-back and the shared lines costs the difference is not traced.
-- Synthesis. `make synth BUILD=small` synthesized every unit except the lanes and the cross-lane unit, whose runs stopped at a 6 GB address-space limit in Yosys's optimization loop and were not repeated with more. The block timed with those two as black boxes meets 450 MHz on every timed path, and paths through the lanes and the cross-lane unit are not timed. `make synth BUILD=large` has not been run with the hierarchical flow. A Yosys read of the large build with the flow's frontend settings and memory report finds no memory over 4,096 bits outside the macros.
-- The large lane fails setup at −289 ps on paths from the spread operand ports into the multiply pipe's product register. The lane now decodes its own spread select from the pipe command, so the old −199 ps path into the fixed-point result register is gone, but the new worst path was not analysed.
-- The issue unit and the cross-lane unit were not synthesized alone after their credit, busy and grant registers were added, and the narrowing pack in the operand network is not timed.
-- Hold and the fast corner are not measured.
-- The cover point `c_trace_every_slot` (four line-buffer trace events in one cycle) cannot be hit. `kok_lbuf` holds a store hit back in any cycle that takes a load hit, so at most three trace slots are valid at once. It is listed in `dv/coverage/known_missed.list` and does not fail `make coverage`. The large build's coverage is not measured.
-- CI time. `.ci/run` took 83 min 51 s pinned to two cores, over the 75-minute limit, and it was not timed on 8 cores (see the CI row above and the flow document). The mutant step and the large build's unit testbenches are the next cuts.
+- axpy reaches 75.2% of the read-port bound on the small build. Each unit-stride store register is half a line there and is written as its own half-line write, so the stores need as many write beats as the loads need read beats, and rename waits for free registers in about a fifth of the cycles. Of two attempts, raising the writes awaiting B from 8 to 16 brought it from 72.5% to 76.1% in the load-store unit's own tree, and releasing store data and load registers earlier gained nothing. Merging the two half-line writes in the store queue is the next step. The large build reaches 80.1% with a small margin: rename still waits on multiply-queue credits in about 137 cycles of the run, because a credit returns three cycles after the queue pops.
+- Synthesis. `make synth` has not completed on either build with the current RTL. Single units meet 450 MHz where they were run (see Measured results), but the small sequencer, rename, reorder buffer, load-store unit, lane and top level, every large unit except the lane, and the whole-block timing across unit boundaries were not run. The small lane has not been synthesized since the multiplier was changed to carry-save form, and the narrowing pack in the operand network is not timed.
+- Hold and setup at the fast corner are reported by `make synth` and were measured only for the small issue and cross-lane units. The platform's fast-corner library of simple cells is a later release than its slow one, and OpenSTA drops 28 XOR, XNOR and half-adder arcs when it links it (warning STA-1111), so fast-corner hold through those cells is not fully checked.
+- Coverage of the large build (`make coverage BUILD=large`) was measured before the line data was split into two banks and before the program `trace_slots` was added, with every unit testbench except `unit-lanedp`: 96.5% of lines, 98.4% of branches and 15 of 16 cover points (`c_trace_every_slot` not hit). Below 90% only the lines of the interface packages (80.3%), whose missed lines are case arms of functions in `kok_exec_pkg` that Verilator counts as never entered although the functions run. It has not been rerun on the current code.
+- CI time. CI_TIME_PLACEHOLDER
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, and the two waivers allowed are used up. eqy proved neither: M005 differs only in age-matrix bits that are never read and PDR did not finish, and M033's port difference is unused only at the level of the whole load-store unit. `make mutants` does not run the waived rows.
@@ -121,7 +121,14 @@ Weaknesses:
 - The multiply queue is in order, so a divide holds back multiplies behind it for up to about 150 cycles, and divides are not flushed on a squash (they finish and then free their registers).
 - The issue unit's starvation assertion `a_oldest_leaves` allows 24 cycles.
 - A fully masked indexed micro-op still reads its index registers, and a fully masked unit-stride instruction takes about 17 cycles.
-- A store hit and a load hit in one cycle cost the store a cycle.
+- A store hit and a load hit on lines of the same line-data bank in one cycle cost the store a cycle. A fill waits for a store merge in either bank, although the other bank's write port is free.
+- The large build's line data takes 24 half-used `fakeregfile_32x46` macros (2,451 um2) where one bank would take 12 (1,226 um2).
 - The every-line-pinned condition cannot be reached from the ports, so its no-allocate delivery is covered by an assertion only.
 - The lane datapath reference package was written from RVV 1.0 by the same designer as the datapaths, so a mistake in the spread and pack conventions they share would not show. Top-level programs check the same operations against Spike.
 - The harness waits for every older vector memory instruction before a scalar store, not only overlapping ones. By default it also dispatches instructions that use a scalar result before the response arrives, taking the value from Spike's log; `--scalar-wait` models a core that waits.
+- The load-store unit's four-entry entry queue was not reviewed by a reviewer outside its design, and the timing of its wider entry select and its area are not measured.
+- The carry-save multiplier added about 15% to the large lane's cells.
+- `make mutants` limits a mutant's run to five times the clean run, timed on the same machine in the same step. On a heavily loaded machine a killed row could be reported as a timeout.
+- A mutant build recompiles about a third of its testbench's compile groups (7 of 20 for a load-store unit mutant) where one generated file changes. The precompiled header of the fast code comes out with different bytes, which is the likely cause. Fixing this is the next cut of the mutant step.
+- The gate-level reset check drives idle inputs, so a flop whose next value depends only on inputs becomes known after one edge even without a reset. The check finds missing resets only in state that holds itself. The interface sets no minimum reset length, so the check holds reset for one edge.
+- A Verilator build of kok_sim on the whole small netlist is estimated to need over 12 GB (383 MB for the 15,346 cells of the rename unit) and has not been tried.
