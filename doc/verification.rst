@@ -106,7 +106,7 @@ Checks
 
 Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles into every build with ``KOK_SIM_BACKDOOR`` defined. It is bound into ``kok_vpu`` and reads each architectural register through the rename map from the lane banks. A build in which the scope ``TOP.kok_vpu.u_backdoor`` is missing fails at the first comparison.
 
-A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles. We checked on a copy of the harness that a wrong expected byte in one register is reported, in step mode after the fourth instruction and in stream mode at the end of the log, and that ``status_stores_pending`` read as always low is reported by the pending flag check in ``mem_order``.
+A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles.
 
 Simulation time is the cycle number, so an assertion message of the design names the cycle. The first failed assertion ends the run with ``kok_sim: FAIL`` at that cycle. With ``+verilator+error+limit+N`` the run goes on past the first N-1 failed assertions, which is useful for seeing whether a failed assertion also corrupts data.
 
@@ -496,8 +496,9 @@ unit's checker modules bound, started from random initial state
        through rename, segment shapes among them
    * - ``unit-rename_rob``
      - rename and reorder buffer
-     - seven tests (directed, free list empty, faults, random, reset,
-       restore with the free list starved, segment and fault-only-first)
+     - nine tests (directed, free list empty, faults, random, reset,
+       restore with the free list starved, segment and fault-only-first,
+       full queues, squashes that meet credit returns)
    * - ``unit-exec``
      - issue unit, lanes and cross-lane unit
      - chaining, every pipe busy, masked widening in one bank parity, then
@@ -513,7 +514,7 @@ unit's checker modules bound, started from random initial state
        functions
    * - ``unit-vlsu``
      - load-store unit
-     - 21 directed and random tests, among them ordering against older
+     - 44 directed and random tests, among them ordering against older
        stores, faults, straddling elements, read errors and the unit-stride
        rates
    * - ``unit-lbuf``
@@ -580,8 +581,7 @@ No line that passed has left the two lists.
 Results
 -------
 
-The suite's results on the small build, with seed 1, are these. The large
-build was not rerun on this code.
+The results below were measured with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -589,44 +589,67 @@ build was not rerun on this code.
 
    * - Target
      - Result
-   * - ``make lint elab coverage BUILD=small``
-     - 39,571 checks passed and none failed, over the seven unit
-       testbenches, the model self-test and the 153 top-level runs of
-       ``tests.list``, with 20 known failures
-       (``dv/tests/known_failing.list``), and the coverage below
-   * - ``python3 dv/mutants/run.py --build small --ids M009 M031``
-     - both ``unit-exec`` rows killed with the CI length of 4,000
-       instructions, by an assertion and by a data check
+   * - ``python3 dv/mutants/run.py --build small --ids M034 M035 M036 M037``
+     - all four rows killed (see Mutants)
+   * - ``make model``
+     - 14 passed and none failed: the four Murphi models pass (the longest,
+       the message model, in 226 s) and each of the ten deliberate test bugs
+       is caught
 
-``make lint test elab BUILD=small`` and ``make soak`` were not run on the
-current lists. The figures of the targets are in the README with the make
-target that measured each.
+``make lint test elab BUILD=small``, ``make coverage`` of either build,
+``make mutants`` over the whole table and ``make soak`` were not run to the
+end on the current lists, so the small build's coverage figures below are
+those of its last ``make coverage BUILD=small`` and the large build's
+coverage is not measured. The figures of the targets are in the README
+with the make target that measured each.
 
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 26 rows, drawn with ``shuf`` over
-the RTL of every unit and committed before their first run. Each row names a
-unit testbench as its catching test. Every unit has joined, so ``make
-mutants`` runs every row that is not waived, each on a copy of the
-repository.
+The table ``dv/mutants/mutants.tsv`` holds 30 rows. Each row is a deliberate
+test bug: one line of a unit's RTL with one fault from the fixed list of
+operators, which ``make mutants`` writes into a copy of the repository and
+runs against the unit testbench named in the row. The lines were drawn with
+``shuf`` over the RTL of every unit, half of each draw (rounded down) from
+control logic, and each draw was committed before its first run. Every unit has joined, so ``make
+mutants`` runs every row that is not waived. The flow document (section
+Mutants) gives the drawing, the limits and the statuses.
 
-Four rows (``M008``, ``M015``, ``M023`` and ``M026``) left the table
-because the narrowing work rewrote their lines in the sequencer, so a draw
-of four more rows is due.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
 
-Every row that is not waived is killed by its catching test. The rows of
-``unit-exec`` were run again with the CI length of that testbench and are
-still killed.
+   * - Unit
+     - Rows
+     - Catching test
+   * - ``seq``
+     - 9
+     - ``unit-seq``
+   * - ``rob``
+     - 4
+     - ``unit-rename_rob``
+   * - ``issue``
+     - 3
+     - ``unit-exec``
+   * - ``lane``
+     - 2
+     - ``unit-exec``
+   * - ``vlsu``
+     - 7
+     - ``unit-vlsu``
+   * - ``lbuf``
+     - 5
+     - ``unit-lbuf``
 
-Three rows are killed by checks that were added when the rows first
-survived:
+No row falls in ``rename`` or ``xlu``. Every row that is not waived is killed
+by its catching test. Four rows are caught by checks written for them:
 
 - ``M002`` (a default of all ones for the response fields) is caught by the
   rename and reorder buffer testbench, which requires the fields that a
   response kind does not use to be zero.
 - ``M009`` (the starvation guard counting cycles in which the oldest
-  micro-op was not ready) is caught by the assertion
+  micro-op was not ready) and ``M035`` (the starvation count cleared only by
+  reset) are caught by the assertion
   ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
 - ``M024`` (the fill flags of the MSHRs set by reset) is caught by the
   assertion ``a_reset_clears`` in the MSHR checker.
@@ -651,9 +674,7 @@ proved neither:
 that the mutant survives, and it would cost a model build and a full run of
 ``unit-exec`` or ``unit-vlsu``, since a survivor never stops early. Each
 waived row stays in the table with its reason, and its line is still looked
-up on every run, so a row whose line has changed is reported. The mutant
-runs use the soak length of every testbench, at which each row was killed,
-and stop at the first failing test.
+up on every run, so a row whose line has changed is reported.
 
 Coverage
 --------
@@ -726,7 +747,7 @@ most three slots are.
 with ``c_trace_every_slot`` reported as known missed. 160 data files were
 merged and 15 files excluded. Every cover point was hit except
 ``c_trace_every_slot``, between 9 times (``c_fof_fault_first``) and
-123,620 times (``c_response_held``). The large build has not been measured.
+123,620 times (``c_response_held``).
 
 .. list-table::
    :header-rows: 1
