@@ -696,10 +696,12 @@ These files are excluded, each with its reason in
   (``fakeregfile_*.sv`` and ``kok_regfile_model.sv``), which the macros
   replace in synthesis
 
-The cover points are concurrent ``cover property`` statements in
-``dv/coverage/kok_cover.sv``, bound to ``kok_vpu`` in the coverage build of
-``kok_sim`` only. They are seen at the block's ports, where the response
-order ties each response to its instruction.
+The cover points are concurrent ``cover property`` statements. All but
+one are in ``dv/coverage/kok_cover.sv``, bound to ``kok_vpu`` in the
+coverage build of ``kok_sim`` only, and are seen at the block's ports, where
+the response order ties each response to its instruction.
+``c_read_write_collision`` is in ``kok_ram_check``, which is bound to every
+RAM wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -735,6 +737,8 @@ order ties each response to its instruction.
      - four line buffer events in one cycle
    * - ``c_reset_while_busy``
      - reset raised while the unit is busy
+   * - ``c_read_write_collision``
+     - RAM wrapper read of the word written in the same cycle
 
 ``c_trace_every_slot`` cannot be hit by the RTL as it stands, and it is
 listed in ``dv/coverage/known_missed.list``. The line buffer holds a store
@@ -792,6 +796,18 @@ merged and 15 files excluded. Every cover point was hit except
    * - all
      - 1,298 of 1,348 (96.3%)
      - 1,828 of 1,856 (98.5%)
+
+Every unit reaches 90% of its lines and branches except the lines of
+``if``, the interfaces and ``kok_exec_pkg``. In the large build's data every
+missed line point of ``if`` is in a function of ``kok_exec_pkg``. In
+``spread_log``, ``xlu_engine`` and ``replicate_scalar`` Verilator counts
+each function's entry (from 1,920 to 7.9 million times) but none of the
+case arms that return from it, the default arms included, although the
+top-level programs run every operation and SEW that these arms select. This
+points to the tool's count of a return inside a case arm rather than to a
+gap in the tests.
+``net_slots`` is counted at no line. The small build's misses in ``if`` were
+not broken down.
 
 Corner cases
 ------------
