@@ -589,6 +589,12 @@ The results below were measured with seed 1.
 
    * - Target
      - Result
+   * - ``make coverage BUILD=large``
+     - 3,658 checks passed and none failed, over six unit testbenches
+       (``unit-lanedp`` runs on the large build in ``make soak`` only), the
+       model self-test and the 100 top-level runs of ``tests.list``, with
+       ``axpy`` the one known failure (79.6% of the read-port bound), and
+       the coverage below
    * - ``python3 dv/mutants/run.py --build small --ids M034 M035 M036 M037``
      - all four rows killed (see Mutants)
    * - ``make model``
@@ -596,11 +602,10 @@ The results below were measured with seed 1.
        the message model, in 226 s) and each of the ten deliberate test bugs
        is caught
 
-``make lint test elab BUILD=small``, ``make coverage`` of either build,
-``make mutants`` over the whole table and ``make soak`` were not run to the
-end on the current lists, so the small build's coverage figures below are
-those of its last ``make coverage BUILD=small`` and the large build's
-coverage is not measured. The figures of the targets are in the README
+``make lint test elab`` of either build, ``make coverage BUILD=small``,
+``make mutants`` over the whole table and ``make soak`` were not run on the
+current lists, so the small build's coverage figures below are those of its
+last ``make coverage BUILD=small``. The figures of the targets are in the README
 with the make target that measured each.
 
 Mutants
@@ -747,55 +752,83 @@ hit back in every cycle in which it takes a load hit (``store_go`` in
 load-hit and store-hit slots of the trace are never valid together and at
 most three slots are.
 
-``make coverage BUILD=small`` gives the figures below, and its report passes
-with ``c_trace_every_slot`` reported as known missed. 160 data files were
-merged and 15 files excluded. Every cover point was hit except
-``c_trace_every_slot``, between 9 times (``c_fof_fault_first``) and
-123,620 times (``c_response_held``).
+Both builds pass the report of ``make coverage``, with ``c_trace_every_slot``
+reported as known missed. On the small build 160 data files were merged and
+15 files excluded, and every other cover point was hit between 9 times
+(``c_fof_fault_first``) and 123,620 times (``c_response_held``). On the large
+build 116 data files were merged and 16 files excluded, and every other cover
+point was hit between 7 times (``c_fof_fault_first`` and ``c_access_fault``)
+and 27,309 times (``c_response_held``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 16 21 21 21 21
 
    * - Unit
-     - Line points
-     - Branch points
+     - Small, lines
+     - Small, branches
+     - Large, lines
+     - Large, branches
    * - ``common``
-     - 7 of 7 (100.0%)
-     - 24 of 24 (100.0%)
+     - 7/7 (100.0%)
+     - 24/24 (100.0%)
+     - 7/7 (100.0%)
+     - 26/26 (100.0%)
    * - ``if``
-     - 48 of 62 (77.4%)
-     - 35 of 38 (92.1%)
+     - 48/62 (77.4%)
+     - 35/38 (92.1%)
+     - 53/66 (80.3%)
+     - 35/38 (92.1%)
    * - ``issue``
-     - 103 of 107 (96.3%)
-     - 192 of 194 (99.0%)
+     - 103/107 (96.3%)
+     - 192/194 (99.0%)
+     - 106/110 (96.4%)
+     - 198/200 (99.0%)
    * - ``lane``
-     - 276 of 291 (94.8%)
-     - 250 of 256 (97.7%)
+     - 276/291 (94.8%)
+     - 250/256 (97.7%)
+     - 288/303 (95.0%)
+     - 260/266 (97.7%)
    * - ``lbuf``
-     - 124 of 124 (100.0%)
-     - 194 of 196 (99.0%)
+     - 124/124 (100.0%)
+     - 194/196 (99.0%)
+     - 124/124 (100.0%)
+     - 192/196 (98.0%)
    * - ``rename``
-     - 34 of 34 (100.0%)
-     - 46 of 46 (100.0%)
+     - 34/34 (100.0%)
+     - 46/46 (100.0%)
+     - 39/39 (100.0%)
+     - 54/54 (100.0%)
    * - ``rob``
-     - 41 of 42 (97.6%)
-     - 57 of 58 (98.3%)
+     - 41/42 (97.6%)
+     - 57/58 (98.3%)
+     - 43/44 (97.7%)
+     - 64/64 (100.0%)
    * - ``seq``
-     - 190 of 190 (100.0%)
-     - 171 of 180 (95.0%)
+     - 190/190 (100.0%)
+     - 171/180 (95.0%)
+     - 190/190 (100.0%)
+     - 171/180 (95.0%)
    * - top level
-     - 4 of 4 (100.0%)
-     - 2 of 2 (100.0%)
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
    * - ``vlsu``
-     - 229 of 230 (99.6%)
-     - 551 of 556 (99.1%)
+     - 229/230 (99.6%)
+     - 551/556 (99.1%)
+     - 266/267 (99.6%)
+     - 635/642 (98.9%)
    * - ``xlu``
-     - 242 of 257 (94.2%)
-     - 306 of 306 (100.0%)
+     - 242/257 (94.2%)
+     - 306/306 (100.0%)
+     - 242/257 (94.2%)
+     - 294/294 (100.0%)
    * - all
-     - 1,298 of 1,348 (96.3%)
-     - 1,828 of 1,856 (98.5%)
+     - 1,298/1,348 (96.3%)
+     - 1,828/1,856 (98.5%)
+     - 1,362/1,411 (96.5%)
+     - 1,931/1,962 (98.4%)
 
 Every unit reaches 90% of its lines and branches except the lines of
 ``if``, the interfaces and ``kok_exec_pkg``. In the large build's data every
