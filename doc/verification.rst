@@ -602,11 +602,12 @@ The results below were measured with seed 1.
        the message model, in 226 s) and each of the ten deliberate test bugs
        is caught
 
-``make lint test elab`` of either build, ``make coverage BUILD=small``,
-``make mutants`` over the whole table and ``make soak`` were not run on the
-current lists, so the small build's coverage figures below are those of its
-last ``make coverage BUILD=small``. The figures of the targets are in the README
-with the make target that measured each.
+``make lint`` and ``make elab`` of either build, ``make test BUILD=small``,
+``make coverage BUILD=small``, ``make mutants`` over the whole table and
+``make soak`` were not run on the current lists, so the small build's
+coverage figures below are those of its last ``make coverage BUILD=small``.
+The figures of the targets are in the README with the make target that
+measured each.
 
 Mutants
 -------
