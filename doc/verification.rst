@@ -106,7 +106,7 @@ Checks
 
 Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles into every build with ``KOK_SIM_BACKDOOR`` defined. It is bound into ``kok_vpu`` and reads each architectural register through the rename map from the lane banks. A build in which the scope ``TOP.kok_vpu.u_backdoor`` is missing fails at the first comparison.
 
-A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles. We checked on a copy of the harness that a wrong expected byte in one register is reported, in step mode after the fourth instruction and in stream mode at the end of the log, and that ``status_stores_pending`` read as always low is reported by the pending flag check in ``mem_order``.
+A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles.
 
 Simulation time is the cycle number, so an assertion message of the design names the cycle. The first failed assertion ends the run with ``kok_sim: FAIL`` at that cycle. With ``+verilator+error+limit+N`` the run goes on past the first N-1 failed assertions, which is useful for seeing whether a failed assertion also corrupts data.
 
@@ -496,8 +496,9 @@ unit's checker modules bound, started from random initial state
        through rename, segment shapes among them
    * - ``unit-rename_rob``
      - rename and reorder buffer
-     - seven tests (directed, free list empty, faults, random, reset,
-       restore with the free list starved, segment and fault-only-first)
+     - nine tests (directed, free list empty, faults, random, reset,
+       restore with the free list starved, segment and fault-only-first,
+       full queues, squashes that meet credit returns)
    * - ``unit-exec``
      - issue unit, lanes and cross-lane unit
      - chaining, every pipe busy, masked widening in one bank parity, then
@@ -513,7 +514,7 @@ unit's checker modules bound, started from random initial state
        functions
    * - ``unit-vlsu``
      - load-store unit
-     - 21 directed and random tests, among them ordering against older
+     - 44 directed and random tests, among them ordering against older
        stores, faults, straddling elements, read errors and the unit-stride
        rates
    * - ``unit-lbuf``
@@ -746,8 +747,7 @@ checked the figure was not run either.
 Results
 -------
 
-The suite's results on the small build, with seed 1, are these. The large
-build was not rerun on this code.
+The results below were measured with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -755,44 +755,73 @@ build was not rerun on this code.
 
    * - Target
      - Result
-   * - ``make lint elab coverage BUILD=small``
-     - 39,571 checks passed and none failed, over the seven unit
-       testbenches, the model self-test and the 153 top-level runs of
-       ``tests.list``, with 20 known failures
-       (``dv/tests/known_failing.list``), and the coverage below
-   * - ``python3 dv/mutants/run.py --build small --ids M009 M031``
-     - both ``unit-exec`` rows killed with the CI length of 4,000
-       instructions, by an assertion and by a data check
+   * - ``make coverage BUILD=large``
+     - 3,658 checks passed and none failed, over six unit testbenches
+       (``unit-lanedp`` runs on the large build in ``make soak`` only), the
+       model self-test and the 100 top-level runs of ``tests.list``, with
+       ``axpy`` the one known failure (79.6% of the read-port bound), and
+       the coverage below
+   * - ``python3 dv/mutants/run.py --build small --ids M034 M035 M036 M037``
+     - all four rows killed (see Mutants)
+   * - ``make model``
+     - 14 passed and none failed: the four Murphi models pass (the longest,
+       the message model, in 226 s) and each of the ten deliberate test bugs
+       is caught
 
-``make lint test elab BUILD=small`` and ``make soak`` were not run on the
-current lists. The figures of the targets are in the README with the make
-target that measured each.
+``make lint`` and ``make elab`` of either build, ``make test BUILD=small``,
+``make coverage BUILD=small``, ``make mutants`` over the whole table and
+``make soak`` were not run on the current lists, so the small build's
+coverage figures below are those of its last ``make coverage BUILD=small``.
+The figures of the targets are in the README with the make target that
+measured each.
 
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 26 rows, drawn with ``shuf`` over
-the RTL of every unit and committed before their first run. Each row names a
-unit testbench as its catching test. Every unit has joined, so ``make
-mutants`` runs every row that is not waived, each on a copy of the
-repository.
+The table ``dv/mutants/mutants.tsv`` holds 30 rows. Each row is a deliberate
+test bug: one line of a unit's RTL with one fault from the fixed list of
+operators, which ``make mutants`` writes into a copy of the repository and
+runs against the unit testbench named in the row. The lines were drawn with
+``shuf`` over the RTL of every unit, half of each draw (rounded down) from
+control logic, and each draw was committed before its first run. Every unit has joined, so ``make
+mutants`` runs every row that is not waived. The flow document (section
+Mutants) gives the drawing, the limits and the statuses.
 
-Four rows (``M008``, ``M015``, ``M023`` and ``M026``) left the table
-because the narrowing work rewrote their lines in the sequencer, so a draw
-of four more rows is due.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
 
-Every row that is not waived is killed by its catching test. The rows of
-``unit-exec`` were run again with the CI length of that testbench and are
-still killed.
+   * - Unit
+     - Rows
+     - Catching test
+   * - ``seq``
+     - 9
+     - ``unit-seq``
+   * - ``rob``
+     - 4
+     - ``unit-rename_rob``
+   * - ``issue``
+     - 3
+     - ``unit-exec``
+   * - ``lane``
+     - 2
+     - ``unit-exec``
+   * - ``vlsu``
+     - 7
+     - ``unit-vlsu``
+   * - ``lbuf``
+     - 5
+     - ``unit-lbuf``
 
-Three rows are killed by checks that were added when the rows first
-survived:
+No row falls in ``rename`` or ``xlu``. Every row that is not waived is killed
+by its catching test. Four rows are caught by checks written for them:
 
 - ``M002`` (a default of all ones for the response fields) is caught by the
   rename and reorder buffer testbench, which requires the fields that a
   response kind does not use to be zero.
 - ``M009`` (the starvation guard counting cycles in which the oldest
-  micro-op was not ready) is caught by the assertion
+  micro-op was not ready) and ``M035`` (the starvation count cleared only by
+  reset) are caught by the assertion
   ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
 - ``M024`` (the fill flags of the MSHRs set by reset) is caught by the
   assertion ``a_reset_clears`` in the MSHR checker.
@@ -817,9 +846,7 @@ proved neither:
 that the mutant survives, and it would cost a model build and a full run of
 ``unit-exec`` or ``unit-vlsu``, since a survivor never stops early. Each
 waived row stays in the table with its reason, and its line is still looked
-up on every run, so a row whose line has changed is reported. The mutant
-runs use the soak length of every testbench, at which each row was killed,
-and stop at the first failing test.
+up on every run, so a row whose line has changed is reported.
 
 Coverage
 --------
@@ -841,10 +868,12 @@ These files are excluded, each with its reason in
   (``fakeregfile_*.sv`` and ``kok_regfile_model.sv``), which the macros
   replace in synthesis
 
-The cover points are concurrent ``cover property`` statements in
-``dv/coverage/kok_cover.sv``, bound to ``kok_vpu`` in the coverage build of
-``kok_sim`` only. They are seen at the block's ports, where the response
-order ties each response to its instruction.
+The cover points are concurrent ``cover property`` statements. All but
+one are in ``dv/coverage/kok_cover.sv``, bound to ``kok_vpu`` in the
+coverage build of ``kok_sim`` only, and are seen at the block's ports, where
+the response order ties each response to its instruction.
+``c_read_write_collision`` is in ``kok_ram_check``, which is bound to every
+RAM wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -880,6 +909,8 @@ order ties each response to its instruction.
      - four line buffer events in one cycle
    * - ``c_reset_while_busy``
      - reset raised while the unit is busy
+   * - ``c_read_write_collision``
+     - RAM wrapper read of the word written in the same cycle
 
 ``c_trace_every_slot`` cannot be hit by the RTL as it stands, and it is
 listed in ``dv/coverage/known_missed.list``. The line buffer holds a store
@@ -888,55 +919,95 @@ hit back in every cycle in which it takes a load hit (``store_go`` in
 load-hit and store-hit slots of the trace are never valid together and at
 most three slots are.
 
-``make coverage BUILD=small`` gives the figures below, and its report passes
-with ``c_trace_every_slot`` reported as known missed. 160 data files were
-merged and 15 files excluded. Every cover point was hit except
-``c_trace_every_slot``, between 9 times (``c_fof_fault_first``) and
-123,620 times (``c_response_held``). The large build has not been measured.
+Both builds pass the report of ``make coverage``, with ``c_trace_every_slot``
+reported as known missed. On the small build 160 data files were merged and
+15 files excluded, and every other cover point was hit between 9 times
+(``c_fof_fault_first``) and 123,620 times (``c_response_held``). On the large
+build 116 data files were merged and 16 files excluded, and every other cover
+point was hit between 7 times (``c_fof_fault_first`` and ``c_access_fault``)
+and 27,309 times (``c_response_held``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 16 21 21 21 21
 
    * - Unit
-     - Line points
-     - Branch points
+     - Small, lines
+     - Small, branches
+     - Large, lines
+     - Large, branches
    * - ``common``
-     - 7 of 7 (100.0%)
-     - 24 of 24 (100.0%)
+     - 7/7 (100.0%)
+     - 24/24 (100.0%)
+     - 7/7 (100.0%)
+     - 26/26 (100.0%)
    * - ``if``
-     - 48 of 62 (77.4%)
-     - 35 of 38 (92.1%)
+     - 48/62 (77.4%)
+     - 35/38 (92.1%)
+     - 53/66 (80.3%)
+     - 35/38 (92.1%)
    * - ``issue``
-     - 103 of 107 (96.3%)
-     - 192 of 194 (99.0%)
+     - 103/107 (96.3%)
+     - 192/194 (99.0%)
+     - 106/110 (96.4%)
+     - 198/200 (99.0%)
    * - ``lane``
-     - 276 of 291 (94.8%)
-     - 250 of 256 (97.7%)
+     - 276/291 (94.8%)
+     - 250/256 (97.7%)
+     - 288/303 (95.0%)
+     - 260/266 (97.7%)
    * - ``lbuf``
-     - 124 of 124 (100.0%)
-     - 194 of 196 (99.0%)
+     - 124/124 (100.0%)
+     - 194/196 (99.0%)
+     - 124/124 (100.0%)
+     - 192/196 (98.0%)
    * - ``rename``
-     - 34 of 34 (100.0%)
-     - 46 of 46 (100.0%)
+     - 34/34 (100.0%)
+     - 46/46 (100.0%)
+     - 39/39 (100.0%)
+     - 54/54 (100.0%)
    * - ``rob``
-     - 41 of 42 (97.6%)
-     - 57 of 58 (98.3%)
+     - 41/42 (97.6%)
+     - 57/58 (98.3%)
+     - 43/44 (97.7%)
+     - 64/64 (100.0%)
    * - ``seq``
-     - 190 of 190 (100.0%)
-     - 171 of 180 (95.0%)
+     - 190/190 (100.0%)
+     - 171/180 (95.0%)
+     - 190/190 (100.0%)
+     - 171/180 (95.0%)
    * - top level
-     - 4 of 4 (100.0%)
-     - 2 of 2 (100.0%)
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+     - 2/2 (100.0%)
    * - ``vlsu``
-     - 229 of 230 (99.6%)
-     - 551 of 556 (99.1%)
+     - 229/230 (99.6%)
+     - 551/556 (99.1%)
+     - 266/267 (99.6%)
+     - 635/642 (98.9%)
    * - ``xlu``
-     - 242 of 257 (94.2%)
-     - 306 of 306 (100.0%)
+     - 242/257 (94.2%)
+     - 306/306 (100.0%)
+     - 242/257 (94.2%)
+     - 294/294 (100.0%)
    * - all
-     - 1,298 of 1,348 (96.3%)
-     - 1,828 of 1,856 (98.5%)
+     - 1,298/1,348 (96.3%)
+     - 1,828/1,856 (98.5%)
+     - 1,362/1,411 (96.5%)
+     - 1,931/1,962 (98.4%)
+
+Every unit reaches 90% of its lines and branches except the lines of
+``if``, the interfaces and ``kok_exec_pkg``. In the large build's data every
+missed line point of ``if`` is in a function of ``kok_exec_pkg``. In
+``spread_log``, ``xlu_engine`` and ``replicate_scalar`` Verilator counts
+each function's entry (from 1,920 to 7.9 million times) but none of the
+case arms that return from it, the default arms included, although the
+top-level programs run every operation and SEW that these arms select. This
+points to the tool's count of a return inside a case arm rather than to a
+gap in the tests.
+``net_slots`` is counted at no line. The small build's misses in ``if`` were
+not broken down.
 
 Corner cases
 ------------
