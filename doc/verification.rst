@@ -912,20 +912,17 @@ RAM wrapper.
    * - ``c_read_write_collision``
      - RAM wrapper read of the word written in the same cycle
 
-``c_trace_every_slot`` cannot be hit by the RTL as it stands, and it is
-listed in ``dv/coverage/known_missed.list``. The line buffer holds a store
-hit back in every cycle in which it takes a load hit (``store_go`` in
-``kok_lbuf``), because both read the line data in the next cycle, so the
-load-hit and store-hit slots of the trace are never valid together and at
-most three slots are.
-
-Both builds pass the report of ``make coverage``, with ``c_trace_every_slot``
-reported as known missed. On the small build 160 data files were merged and
-15 files excluded, and every other cover point was hit between 9 times
-(``c_fof_fault_first``) and 123,620 times (``c_response_held``). On the large
-build 116 data files were merged and 16 files excluded, and every other cover
-point was hit between 7 times (``c_fof_fault_first`` and ``c_access_fault``)
-and 27,309 times (``c_response_held``).
+Both builds pass the report of ``make coverage``. On the small build (the
+coverage step of ``.ci/run``) 173 data files were merged and 16 files
+excluded, and every cover point was hit, between 8 times
+(``c_fof_fault_first``) and 125,002 times (``c_response_held``), with
+``c_trace_every_slot`` hit 21 times by the program ``trace_slots``. The
+large build's figures were taken before the line data was split into two
+banks and before ``trace_slots`` was added, with every unit testbench except
+``unit-lanedp``. That run merged 116 data files, excluded 16 files and hit
+every cover point but ``c_trace_every_slot``, between 7 times
+(``c_fof_fault_first`` and ``c_access_fault``) and 27,309 times
+(``c_response_held``). It has not been rerun on the current code.
 
 .. list-table::
    :header-rows: 1
@@ -938,37 +935,37 @@ and 27,309 times (``c_response_held``).
      - Large, branches
    * - ``common``
      - 7/7 (100.0%)
-     - 24/24 (100.0%)
+     - 26/26 (100.0%)
      - 7/7 (100.0%)
      - 26/26 (100.0%)
    * - ``if``
-     - 48/62 (77.4%)
+     - 53/66 (80.3%)
      - 35/38 (92.1%)
      - 53/66 (80.3%)
      - 35/38 (92.1%)
    * - ``issue``
-     - 103/107 (96.3%)
-     - 192/194 (99.0%)
+     - 106/110 (96.4%)
+     - 199/200 (99.5%)
      - 106/110 (96.4%)
      - 198/200 (99.0%)
    * - ``lane``
-     - 276/291 (94.8%)
-     - 250/256 (97.7%)
+     - 284/302 (94.0%)
+     - 254/280 (90.7%)
      - 288/303 (95.0%)
      - 260/266 (97.7%)
    * - ``lbuf``
-     - 124/124 (100.0%)
-     - 194/196 (99.0%)
+     - 125/125 (100.0%)
+     - 196/198 (99.0%)
      - 124/124 (100.0%)
      - 192/196 (98.0%)
    * - ``rename``
-     - 34/34 (100.0%)
-     - 46/46 (100.0%)
+     - 39/39 (100.0%)
+     - 54/54 (100.0%)
      - 39/39 (100.0%)
      - 54/54 (100.0%)
    * - ``rob``
-     - 41/42 (97.6%)
-     - 57/58 (98.3%)
+     - 43/44 (97.7%)
+     - 64/64 (100.0%)
      - 43/44 (97.7%)
      - 64/64 (100.0%)
    * - ``seq``
@@ -982,32 +979,30 @@ and 27,309 times (``c_response_held``).
      - 4/4 (100.0%)
      - 2/2 (100.0%)
    * - ``vlsu``
-     - 229/230 (99.6%)
-     - 551/556 (99.1%)
+     - 268/269 (99.6%)
+     - 635/644 (98.6%)
      - 266/267 (99.6%)
      - 635/642 (98.9%)
    * - ``xlu``
-     - 242/257 (94.2%)
-     - 306/306 (100.0%)
+     - 244/259 (94.2%)
+     - 294/294 (100.0%)
      - 242/257 (94.2%)
      - 294/294 (100.0%)
    * - all
-     - 1,298/1,348 (96.3%)
-     - 1,828/1,856 (98.5%)
+     - 1,363/1,415 (96.3%)
+     - 1,930/1,980 (97.5%)
      - 1,362/1,411 (96.5%)
      - 1,931/1,962 (98.4%)
 
 Every unit reaches 90% of its lines and branches except the lines of
-``if``, the interfaces and ``kok_exec_pkg``. In the large build's data every
-missed line point of ``if`` is in a function of ``kok_exec_pkg``. In
-``spread_log``, ``xlu_engine`` and ``replicate_scalar`` Verilator counts
-each function's entry (from 1,920 to 7.9 million times) but none of the
+``if``, the interfaces and ``kok_exec_pkg``. Every missed line point of
+``if`` is in a function of ``kok_exec_pkg``. In ``spread_log``,
+``xlu_engine`` and ``replicate_scalar`` Verilator counts each function's
+entry (from 1,920 to 7.9 million times on the large build) but none of the
 case arms that return from it, the default arms included, although the
 top-level programs run every operation and SEW that these arms select. This
 points to the tool's count of a return inside a case arm rather than to a
-gap in the tests.
-``net_slots`` is counted at no line. The small build's misses in ``if`` were
-not broken down.
+gap in the tests. ``net_slots`` is counted at no line.
 
 Corner cases
 ------------

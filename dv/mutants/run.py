@@ -15,11 +15,13 @@ import table
 SETTLED = ("equivalent", "waived")
 FAILING = ("survived", "timeout", "build-timeout", "no-baseline")
 MAX_WAIVED = 2
-# A mutant's run may take five times its clean run, and two minutes at
-# least. Its model build is held only to the test target's build limit,
-# because a build that misses the cache is no sign of the fault.
+# A mutant's run may take five times its clean run, and ten minutes at
+# least, because the clean run takes the coverage step's models while a
+# mutant run of unit-seq builds each later bench when it reaches it. Its
+# model build is held only to the test target's build limit, because a build
+# that misses the cache is no sign of the fault.
 RUN_LIMIT_FACTOR = 5
-RUN_LIMIT_MIN = 120.0
+RUN_LIMIT_MIN = 600.0
 BUILD_LIMIT = float(os.environ.get("BUILD_TIMEOUT", "2700"))
 
 

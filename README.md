@@ -82,7 +82,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Line and branch coverage, small build | 90% each, and every cover point | 96.5% of lines and 98.5% of branches, 15 of 16 cover points (`c_trace_every_slot` cannot be hit, see Known issues) | `make coverage BUILD=small` |
 | `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: pinned to two cores in a fresh clone, the large build's step took 33 min 1 s, the small build's step 25 min 18 s, the mutants 23 min 13 s and the proofs 2 min 19 s, 83 min 51 s in all. Not timed on 8 cores | `.ci/run` |
 
-`make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 155 runs on the small build, and 100 on the large build, which keeps one configuration of each program and runs the other 55 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 26 rows: 24 killed and two waived, each with its reason. Four rows left the table when their lines were rewritten, and a new draw of four is due. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
+`make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 155 runs on the small build, and 101 on the large build, which keeps one configuration of each program and runs the other 54 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: MUTANT_RESULT and two waived, each with its reason. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
 ## Known issues
 
