@@ -95,7 +95,8 @@ N is the number of cores, but at most one job per 2 GB of available memory,
 and the test runner gets the same count (``TEST_JOBS``). The small build's
 tests run once, in the instrumented models of ``make coverage``, whose
 verdict is that of ``make test``. The large build's test step runs one line
-of each program and leaves ``unit-lanedp`` to the small build (see Tests).
+of each program and leaves ``unit-lanedp``, ``unit-exec``, ``unit-seq`` and
+``unit-rename_rob`` to the small build (see Tests).
 Every step runs even when an earlier one
 fails, and any failure fails the job. The script prints the time of each
 step and of all of them. ``make soak``, ``make model``, ``make synth`` and
@@ -106,10 +107,11 @@ per step and compiled with care:
 
 - The unit testbench models are compiled at ``-O0`` (``TB_VERILATOR_FLAGS``
   in the Makefile), because their C++ builds take longer than their runs.
-- ``kok_sim`` is compiled at ``-O1``, and its construction and trace set-up
-  code, about half of the C++, at ``-O0`` (``SIM_OPT`` in
-  ``dv/sim/sim.mk``). At ``-O2`` a large-build source file took six times
-  as long to compile as at ``-O1``.
+- ``kok_sim`` is compiled at ``-O1``, and its construction code, about half
+  of the C++, at ``-O0`` (``SIM_OPT`` in ``dv/sim/sim.mk``). At ``-O2`` a
+  large-build source file took six times as long to compile as at ``-O1``.
+  Waveform tracing is compiled in only with ``SIM_TRACE=1``, because it is
+  about a sixth of the C++ and no test writes a waveform.
 - Verilator groups the C++ of a model into one compile unit of evaluation
   code and one of set-up code per build job, so ``kok_sim`` gets one job
   per core (``SIM_JOBS``), or the test runner's job count when that is
@@ -132,47 +134,13 @@ CI time
 CI stops a job at 120 minutes. ``.ci/run`` must finish in under 75 minutes
 when it is pinned to two cores (``taskset -c 0,1``) in a fresh clone with an
 empty home folder, so with an empty ``ccache``, and it aims at half an hour
-on eight cores. The processor time of a step hardly depends on the other
-load of the machine, while its wall time does, so the budget is planned in
-processor time. The test runner writes the processor seconds of every job,
+on eight cores. The test runner writes the processor seconds of every job,
 longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
-The largest consumers are the Verilator builds at ``-O0`` and the
-top-level runs. The small build's CI step,
-``make -k -j2 lint elab coverage BUILD=small`` with ``TEST_JOBS=2`` and an
-empty ``ccache``, used 2,740 processor seconds (45.7 minutes) by
-``/usr/bin/time``, with 18 min 13 s of wall time on two jobs. Its jobs in
-``cpu.txt`` took 2,371 s, split as follows:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Jobs
-     - Processor time
-     - Share of the step
-   * - unit testbenches, each built and run (``unit-seq`` 321 s,
-       ``unit-exec`` 266 s, ``unit-vlsu`` 231 s, ``unit-lanedp`` 159 s,
-       the other four 233 s)
-     - 1,210 s
-     - 44%
-   * - ``kok_sim`` build
-     - 427 s
-     - 16%
-   * - 153 top-level runs (longest ``segment_page`` in step mode, 31 s),
-       of which the 54 lines marked ``@small`` took 292 s
-     - 667 s
-     - 24%
-   * - test programs and their Spike logs
-     - 67 s
-     - 2%
-   * - ``lint``, ``elab``, the copy, and the coverage merge and report
-     - 369 s
-     - 13%
-
-The whole script was timed once, pinned to two cores with ``taskset -c
-0,1`` in a fresh clone with an empty home folder, while the other six cores
-ran other simulations for part of the large build's step:
+The script was timed on the current code, pinned to two cores with
+``taskset -c 0,1`` in a fresh clone with an empty home folder, while the
+other six cores ran one layout on two threads, and in the last nine minutes
+of the mutant step also the second mutant run described below:
 
 .. list-table::
    :header-rows: 1
@@ -181,32 +149,25 @@ ran other simulations for part of the large build's step:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 33 min 1 s
+     - 19 min 50 s
    * - ``make lint elab coverage BUILD=small``
-     - 25 min 18 s
+     - 23 min 53 s
    * - ``make mutants BUILD=small``
-     - 23 min 13 s
+     - 32 min 31 s (four rows stopped at the old two-minute run limit)
    * - ``make formal BUILD=small``
-     - 2 min 19 s
+     - 9 min 32 s
    * - whole script
-     - 83 min 51 s
+     - 85 min 46 s
 
-These times were taken before the cuts below, and the script has not been
-timed on two cores or on eight cores since. The large build's step then ran
-on a testbench that failed one check of ``unit-exec``, and the mutant step
-ran its two ``unit-exec`` rows without a baseline for the same reason.
+The script was not timed on eight cores on this code. The mutant step was then run again for the nine unit-seq rows with the run limit raised to ten minutes, pinned to two other cores, and killed all nine in 9 min 18 s.
 
-In that run the longest jobs were the large build's ``unit-exec`` (900 s),
-the mutant step's unmutated run of ``unit-seq`` at soak length (344 s), and
-the unmutated builds of the mutant step, which built again every testbench
-that the coverage step had just built. We cut them as follows:
-
-- The large build runs a shorter random loop of ``unit-exec`` in ``make
-  test``, and ``make soak`` keeps the full length. The verification
-  document gives the lengths.
-- The mutants run each testbench at its ``make test`` length, and their
-  unmutated runs take the testbench models of the coverage step (see
-  Mutants below).
+The largest jobs of the large build's step are the ``kok_sim`` build (654
+processor seconds) and the ``unit-vlsu`` build and run (264 s). The mutant
+step builds a testbench again for every row. A one-line mutant of the
+load-store unit recompiles 7 of the testbench's 20 compile groups, where
+only one generated file changes, and the precompiled header of the fast
+code comes out with different bytes, which is the likely cause. Removing it
+is the next cut.
 
 Lint
 ----

@@ -747,7 +747,8 @@ checked the figure was not run either.
 Results
 -------
 
-The results below were measured with seed 1.
+The results below were measured with seed 1, by ``.ci/run`` on the current
+code unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -755,25 +756,30 @@ The results below were measured with seed 1.
 
    * - Target
      - Result
-   * - ``make coverage BUILD=large``
-     - 3,658 checks passed and none failed, over six unit testbenches
-       (``unit-lanedp`` runs on the large build in ``make soak`` only), the
-       model self-test and the 100 top-level runs of ``tests.list``, with
-       ``axpy`` the one known failure (79.6% of the read-port bound), and
-       the coverage below
-   * - ``python3 dv/mutants/run.py --build small --ids M034 M035 M036 M037``
-     - all four rows killed (see Mutants)
-   * - ``make model``
+   * - ``make lint test elab BUILD=large``
+     - lint and elab pass, and 3,630 checks passed and none failed, over
+       four unit testbenches, the model self-test and the 101 top-level runs
+       of ``tests.list`` that the large build keeps. ``axpy`` passes on the
+       large build (80.1% of the read-port bound)
+   * - ``make lint elab coverage BUILD=small``
+     - lint and elab pass, and 40,123 checks passed and none failed, over
+       the eight unit testbenches, the model self-test and the 155 top-level
+       runs, with ``axpy`` the one known failure, and the coverage below
+   * - ``make mutants BUILD=small``
+     - 28 rows killed and two waived. In the timed run of ``.ci/run`` four ``unit-seq`` rows were stopped at the old two-minute run limit; with the limit now at ten minutes the nine ``unit-seq`` rows were run again (``dv/mutants/run.py --ids``) and all were killed
+   * - ``make formal BUILD=small``
+     - 18 checks passed and none failed, each deliberate test bug caught
+   * - ``make coverage BUILD=large``, on the code before the two-bank line
+       data
+     - 3,658 checks passed and none failed, over six unit testbenches, the
+       model self-test and the 100 top-level runs, with the coverage below
+   * - ``make model``, on the code before the two-bank line data
      - 14 passed and none failed: the four Murphi models pass (the longest,
        the message model, in 226 s) and each of the ten deliberate test bugs
        is caught
 
-``make lint`` and ``make elab`` of either build, ``make test BUILD=small``,
-``make coverage BUILD=small``, ``make mutants`` over the whole table and
-``make soak`` were not run on the current lists, so the small build's
-coverage figures below are those of its last ``make coverage BUILD=small``.
-The figures of the targets are in the README with the make target that
-measured each.
+``make soak`` was not run on the current lists. The figures of the targets
+are in the README with the make target that measured each.
 
 Mutants
 -------

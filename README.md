@@ -79,10 +79,11 @@ Targets come from the requirements. Every figure names the make target that meas
 | Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 80.1%, small 75.2% (small missed) | `make test` (`axpy`) |
 | Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | not measured: neither build's whole block has been synthesized with the current RTL | `make synth BUILD=<build>` |
 | The same, single units | 0 ps or more | large `kok_lane` 183,794 cells, 20,910 um2, +443.0 ps (+835.3 ps from flops). Small `kok_issue` 111,743 cells, +81.5 ps. Small `kok_xlu` 97,947 cells, +818.4 ps. Small `kok_lbuf` 136,368 cells, 19,747 um2, +788.2 ps. Hold met at both corners in the issue and cross-lane units. Every worst path starts at an input port, whose budget is 30% of the period | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
-| Line and branch coverage, small build | 90% each, and every cover point | 96.5% of lines and 98.5% of branches, 15 of 16 cover points (`c_trace_every_slot` cannot be hit, see Known issues) | `make coverage BUILD=small` |
-| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: pinned to two cores in a fresh clone, the large build's step took 33 min 1 s, the small build's step 25 min 18 s, the mutants 23 min 13 s and the proofs 2 min 19 s, 83 min 51 s in all. Not timed on 8 cores | `.ci/run` |
+| Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 97.5% of branches, 16 of 16 cover points (`c_trace_every_slot` 21 hits) | `make coverage BUILD=small` |
+| The same, large build | the same | 96.5% of lines, 98.4% of branches and 15 of 16 cover points, measured on the code before the two-bank line data and `trace_slots`, not rerun since | `make coverage BUILD=large` |
+| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: 85 min 46 s pinned to two cores in a fresh clone with an empty HOME (large step 19 min 50 s, small step 23 min 53 s, mutants 32 min 31 s, proofs 9 min 32 s), with one layout running on two threads on the other cores. Not timed on 8 cores on this code | `.ci/run` |
 
-`make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 155 runs on the small build, and 101 on the large build, which keeps one configuration of each program and runs the other 54 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: MUTANT_RESULT and two waived, each with its reason. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
+`make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 155 runs on the small build, and 101 on the large build, which keeps one configuration of each program and runs the other 54 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic. Every run passes except those in `dv/tests/known_failing.list`, each listed there with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 30 rows: 28 killed and two waived, each with its reason. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
 ## Known issues
 
@@ -101,7 +102,7 @@ Targets not yet met or not measured:
 - Synthesis. `make synth` has not completed on either build with the current RTL. Single units meet 450 MHz where they were run (see Measured results), but the small sequencer, rename, reorder buffer, load-store unit, lane and top level, every large unit except the lane, and the whole-block timing across unit boundaries were not run. The small lane has not been synthesized since the multiplier was changed to carry-save form, and the narrowing pack in the operand network is not timed.
 - Hold and setup at the fast corner are reported by `make synth` and were measured only for the small issue and cross-lane units. The platform's fast-corner library of simple cells is a later release than its slow one, and OpenSTA drops 28 XOR, XNOR and half-adder arcs when it links it (warning STA-1111), so fast-corner hold through those cells is not fully checked.
 - Coverage of the large build (`make coverage BUILD=large`) was measured before the line data was split into two banks and before the program `trace_slots` was added, with every unit testbench except `unit-lanedp`: 96.5% of lines, 98.4% of branches and 15 of 16 cover points (`c_trace_every_slot` not hit). Below 90% only the lines of the interface packages (80.3%), whose missed lines are case arms of functions in `kok_exec_pkg` that Verilator counts as never entered although the functions run. It has not been rerun on the current code.
-- CI time. CI_TIME_PLACEHOLDER
+- CI time. `.ci/run` took 85 min 46 s pinned to two cores, over the 75-minute limit (see the CI row above and the flow document). The mutant step is the longest (32 min 31 s): each row rebuilds about a third of its testbench (see Weaknesses), and in that run four `unit-seq` rows were stopped at a two-minute run limit, which is now ten minutes, under which they are killed. Removing the mutant rebuilds is the next cut. It was not timed on 8 cores on this code.
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, and the two waivers allowed are used up. eqy proved neither: M005 differs only in age-matrix bits that are never read and PDR did not finish, and M033's port difference is unused only at the level of the whole load-store unit. `make mutants` does not run the waived rows.
