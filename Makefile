@@ -224,8 +224,7 @@ gate-reset:
 	  then echo "gate-reset: $(GATE_BUG_NAME) tied off is caught"; \
 	  else echo "gate-reset: $(GATE_BUG_NAME) tied off is not caught"; exit 1; fi
 
-# The harness does not compile without Verilator's trace classes, so the
-# netlist model traces the top ports only.
+# With SIM_TRACE=1 the netlist model traces the top ports only.
 GATE_SIM := $(GATE_DIR)/kok_sim
 GATE_SIM_OBJ := $(GATE_DIR)/kok_sim.obj
 GATE_SIM_JOBS ?= 2
@@ -234,7 +233,7 @@ $(GATE_SIM): $(GATE_NETLISTS) $(GATE_MACROS) $(SIM_SOURCES) $(SIM_HEADERS)
 	$(call gate_inputs_present,$(GATE_NETLISTS) $(GATE_CELLS))
 	mkdir -p $(GATE_DIR)
 	verilator --cc --exe --build --build-jobs $(GATE_SIM_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN --trace --trace-depth 1 --top-module kok_vpu \
+	  -Wno-SPECIFYIGN $(if $(SIM_TRACE),--trace --trace-depth 1) --top-module kok_vpu \
 	  --Mdir $(GATE_SIM_OBJ) -o $(abspath $(GATE_SIM)) $(GATE_MACROS) $(GATE_NETLISTS) $(GATE_CELLS) -MAKEFLAGS "$(SIM_OPT)" \
 	  -CFLAGS "-std=c++17 $(filter-out -DKOK_SIM_BACKDOOR,$(SIM_DEFINES)) -I$(abspath dv/sim) -I$(abspath dv/model)" \
 	  $(abspath $(SIM_SOURCES))
