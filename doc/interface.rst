@@ -31,12 +31,12 @@ Two builds are delivered. They differ only in the parameters below, which are fi
    * - AXI ID width
      - 6
      - 4
-   * - Reads outstanding on AXI (distinct IDs)
+   * - Reads outstanding on AXI (distinct IDs), at most
      - 48
      - 16
-   * - Writes awaiting B
+   * - Writes awaiting B, at most
      - 32
-     - 8
+     - 16
    * - Line buffer lines (64 bytes each)
      - 32
      - 8
@@ -46,11 +46,11 @@ Physical addresses are 56 bits and virtual addresses follow Sv39. A memory line 
 Clock and reset
 ---------------
 
-The unit has one clock ``clk`` and one synchronous, active-high reset ``rst``. There is a single clock and reset domain, so a reset always resets the whole unit. While ``rst`` is high the unit asserts no valid output and no ready output, so no port accepts a transfer.
+The unit has one clock ``clk`` and one synchronous, active-high reset ``rst``. There is a single clock and reset domain, so a reset always resets the whole unit. While ``rst`` is high no handshake valid or ready output is asserted, so no port accepts a transfer. In the first cycle of a reset, ``trace_valid`` and ``bus_error_valid`` can still report an event of the cycle before it.
 
 A reset abandons every outstanding AXI transaction and MMU request. The system must reset the AXI subordinate and the MMU together with the unit, because a response that arrives after the reset for a transaction issued before it would be taken as a response to a new transaction.
 
-When ``rst`` falls, the unit clears all 32 vector registers to zero. This takes at most 40 cycles. Until it is done, ``dispatch_ready`` and ``inval_ready`` stay low. The first dispatch can be accepted in the cycle ``dispatch_ready`` rises. After reset all counters read zero, the micro-TLB and the line buffer are empty, and the epoch bit expected on dispatch is 0.
+When ``rst`` falls, the unit clears all 32 vector registers to zero. This takes at most 40 cycles. Until it is done, ``dispatch_ready`` and ``inval_ready`` stay low. The first dispatch can be accepted in the cycle ``dispatch_ready`` rises. After reset all counters read zero, the micro-TLB, the line buffer and its detection table are empty, and the epoch bit expected on dispatch is 0. The core must be reset with the unit, because a reset drops every accepted instruction without a response and the unit then expects epoch 0.
 
 Ports
 -----
@@ -238,7 +238,7 @@ The unit raises an illegal-instruction trap for:
 
 - an encoding that is not a Zve64x integer or fixed-point instruction, including every floating-point encoding and ``vsetvl``, ``vsetvli`` and ``vsetivli``;
 - ``vill`` set, except for whole-register loads, stores and moves;
-- a reserved ``vsew`` or ``vlmul``, ``vl`` above VLMAX, an EEW above 64, an EMUL outside 1/8 to 8, or EMUL times fields above 8;
+- a reserved ``vsew`` or ``vlmul``, a SEW above LMUL times 64, ``vl`` above VLMAX, an EEW above 64, an EMUL outside 1/8 to 8, or EMUL times fields above 8;
 - a register group not aligned to its EMUL, and the register overlaps that RVV 1.0 forbids;
 - ``vmulh``, ``vmulhu``, ``vmulhsu`` and ``vsmul`` at SEW 64, which Zve64x excludes;
 - a nonzero ``vstart`` on any instruction that is not a load or store;
@@ -532,6 +532,8 @@ A tour of a line runs from its allocation to its eviction. Its accesses are the 
 - by an access that touches a word already touched in the tour;
 - by any second access in the tour, when the detection table did not hold the line at its miss.
 
+An access is one line request of the load-store unit: the consecutive elements of one instruction that fall in the line, up to four on the large build and one on the small build.
+
 The detection table holds the last 32 distinct lines evicted by a fill, each with its temporal bit at that eviction. A miss sees an eviction from the second cycle after it. An indexed load that misses a line the table marks nontemporal is answered without allocating.
 
 An allocation carries the touch bits and temporal bit of the accesses up to the fill. The eviction event carries the final touch bitmap and temporal bit, from which a testbench classifies the tour: temporal when the temporal bit is set, spatial when more than one bit of the touch bitmap is set, which gives the four classes NTNS, NTS, TNS and TS.
@@ -598,7 +600,7 @@ Every active byte of a committed store is written to memory once, and no other b
    * - An AXI read and write of one line
      - Never outstanding together
    * - A read error
-     - The affected bytes are written as zero, the instruction completes normally, and ``bus_error_valid`` reports the line
+     - Every byte that a load takes from a line whose read returned an error on any beat is written as zero, the instruction completes normally, and ``bus_error_valid`` reports the line
    * - A write error
      - Memory holds whatever the subordinate kept, the line buffer drops its copy of the line, and ``bus_error_valid`` reports it. The store has already responded, so no trap is raised
 

@@ -49,7 +49,7 @@ Kokanee is an out-of-order RISC-V vector unit for RVV 1.0 with the Zve64x subset
 - The reuse-managed line buffer: touch bitmaps, temporal bits (a line with no detection-table record becomes temporal at its second access in the tour, and a line the table marks temporal is installed temporal), a 32-entry detection table, aging of temporal lines, store hits counted as accesses, no-allocate delivery of lines predicted nontemporal, three ranked victim choices so that back-to-back fills never wait for a line just taken, a four-entry wait buffer so a waiting load never holds back later ones, and line data in two banks by line index, so a load hit and a store hit on lines of different banks are taken in one cycle.
 - AXI read and write error handling, the invalidate port, the status port with load and store pending flags, 16 counters and a four-slot trace port that never drops an event.
 - RAM wrappers that map every array above 4,096 bits onto the ASAP7 fakeregfile macros, the segment store images included. In the simulation models of the 1R1W wrapper, a read of the word written in the same cycle returns neither the old nor the new word, and a cover point counts such reads.
-- Register file zeroing after reset, with no port accepting a transfer before it ends.
+- Register file zeroing after reset, with no dispatch or invalidate accepted before it ends.
 
 ## Using it
 
