@@ -72,11 +72,12 @@ Targets come from the requirements. Every figure names the make target that meas
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Two dependent LMUL=8, SEW=64 `vadd.vv`, first issue to last group written | 26 cycles | 21 cycles on both builds at the top level, 22 cycles in the execution-cluster testbench | `make test` (`chaining`, `unit-exec`) |
+| The same pair at the ports, from the first dispatch handshake to `status_busy` low, for information | none | 29 cycles on both builds | `make test` (`chaining`, region 1) |
 | `vmv8r.v`, first issue to last register written | no more than an LMUL=8 `vadd.vv` | 13 cycles against 13 on both builds | `make test` (`whole_move_rate`, regions 4 and 3) |
-| Hot-table hit rate from the second pass, top level | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds | `make test` (`hot_table`, regions 22 and 23) |
-| Random 64-bit gather over 1 MB, 2 MB pages | 0.85 elements per cycle (small 0.21) | large 0.858, small 0.221 | `make test` (`gather_rate`, region 20) |
+| Hot-table hit rate, top level. Each pass gathers the table 16 times with 64 elements (16 on the small build), each beside a gather of 64 (16) new sparse lines. Hit rate of the table's lines from the second of four passes | 90% | 100% from an empty buffer and 100% from old temporal lines on both builds | `make test` (`hot_table`, regions 22 and 23) |
+| Random 64-bit gather over 1 MB, 2 MB pages. Indices held in registers and scrambled between gathers by vector arithmetic, LMUL 8. Indexed elements over the cycles from the first dispatch to idle | 0.85 elements per cycle (small 0.21) | large 0.858, small 0.221 | `make test` (`gather_rate`, region 20) |
 | The same with 4 KB pages, for information | none | large 0.125, small 0.118 | `make test` (`gather_rate`, region 21) |
-| Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`) | 80% of the read-port bound | large 80.1%, small 75.2% (small missed) | `make test` (`axpy`) |
+| Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`). Software-pipelined kernel (the next strip's loads before the current `vmacc`, two pairs of register groups), LMUL 8, 4096 elements. Load bytes over the cycles from the first dispatch to idle, against one beat per cycle | 80% of the read-port bound | large 80.1%, small 75.2% (small missed) | `make test` (`axpy`) |
 | Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | not measured: neither build's whole block has been synthesized with the current RTL | `make synth BUILD=<build>` |
 | The same, single units | 0 ps or more | large `kok_lane` 183,794 cells, 20,910 um2, +443.0 ps (+835.3 ps from flops). Small `kok_issue` 111,743 cells, +81.5 ps. Small `kok_xlu` 97,947 cells, +818.4 ps. Small `kok_lbuf` 136,368 cells, 19,747 um2, +788.2 ps. Hold met at both corners in the issue and cross-lane units. Every worst path starts at an input port, whose budget is 30% of the period | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 97.5% of branches, 16 of 16 cover points (`c_trace_every_slot` 21 hits) | `make coverage BUILD=small` |
