@@ -40,6 +40,7 @@ constexpr unsigned kWrongPathMax = 2;
 constexpr unsigned kWrongPathLookahead = 256;
 constexpr uint64_t kStallLimit = 200000;  // cycles without a response while one is owed
 constexpr uint64_t kSettleLimit = 0;      // status_busy covers register writes, so none may land later
+constexpr int kExitFigureMissed = 3;      // every check passed but a target figure was missed
 
 enum CounterIndex {
   CNT_CYCLES = 0,
@@ -1128,13 +1129,16 @@ void Harness::close_region() {
   if (executed)
     std::printf("%s: %" PRIu64 " cycles from the first issue to the last register write\n", name.c_str(),
                 exec_cycles);
+
+  // TARGET FIGURES
+  std::string region_key = ":" + std::to_string(mark);
   auto exec_limit = options_.mark_max_exec.find(mark);
   if (exec_limit != options_.mark_max_exec.end()) {
     if (!executed)
       fail(name + " has no issue followed by a register write, or the build has no backdoor");
-    else if (exec_cycles > exec_limit->second)
-      fail(name + " took " + std::to_string(exec_cycles) + " cycles from the first issue to the last register write, target " +
-           std::to_string(exec_limit->second));
+    else
+      report_figure("max-exec" + region_key, name + ": cycles from the first issue to the last register write",
+                    double(exec_cycles), double(exec_limit->second), Bound::kAtMost);
   }
 
   if (executed) region_exec_cycles_[mark] = exec_cycles;
@@ -1146,38 +1150,37 @@ void Harness::close_region() {
       fail(name + " has no issue followed by a register write, or the build has no backdoor");
     else if (measured == region_exec_cycles_.end())
       fail(name + " is compared with " + other_name + ", whose issue to last write was not measured before it");
-    else if (exec_cycles > measured->second)
-      fail(name + " took " + std::to_string(exec_cycles) + " cycles from the first issue to the last register write, more than the " +
-           std::to_string(measured->second) + " of " + other_name);
+    else
+      report_figure("max-exec-of" + region_key,
+                    name + ": cycles from the first issue to the last register write, against " + other_name,
+                    double(exec_cycles), double(measured->second), Bound::kAtMost);
   }
 
   auto limit = options_.mark_max_cycles.find(mark);
-  if (limit != options_.mark_max_cycles.end() && cycles > limit->second)
-    fail(name + " took " + std::to_string(cycles) + " cycles, target " + std::to_string(limit->second));
+  if (limit != options_.mark_max_cycles.end())
+    report_figure("max-cycles" + region_key, name + ": cycles", double(cycles), double(limit->second), Bound::kAtMost);
   auto other = options_.mark_max_of.find(mark);
   if (other != options_.mark_max_of.end()) {
     auto measured = region_cycles_.find(other->second);
+    std::string other_name = "region " + std::to_string(other->second);
     if (measured == region_cycles_.end())
-      fail(name + " is compared with region " + std::to_string(other->second) + ", which was not measured before it");
-    else if (cycles > measured->second)
-      fail(name + " took " + std::to_string(cycles) + " cycles, more than the " + std::to_string(measured->second) +
-           " of region " + std::to_string(other->second));
+      fail(name + " is compared with " + other_name + ", which was not measured before it");
+    else
+      report_figure("max-of" + region_key, name + ": cycles, against " + other_name, double(cycles),
+                    double(measured->second), Bound::kAtMost);
   }
   auto share = options_.mark_min_read.find(mark);
-  if (share != options_.mark_min_read.end() && load_share < share->second) {
-    char text[120];
-    std::snprintf(text, sizeof text, " reached %.1f%% of the read-port bound, target %.1f%%", 100.0 * load_share,
-                  100.0 * share->second);
-    fail(name + text);
-  }
+  if (share != options_.mark_min_read.end())
+    report_figure("min-read" + region_key, name + ": share of the read-port bound", load_share, share->second,
+                  Bound::kAtLeast);
 
-  // MEMORY FIGURES
   auto gather = options_.mark_gather.find(mark);
   if (gather != options_.mark_gather.end()) {
     double rate = cycles ? double(region_indexed_elements_) / double(cycles) : 0.0;
     double target = KOK_VLEN >= 1024 ? gather->second.first : gather->second.second;
-    report_figure(name + ": " + std::to_string(region_indexed_elements_) + " indexed elements, elements per cycle",
-                  rate, target);
+    report_figure("gather" + region_key,
+                  name + ": " + std::to_string(region_indexed_elements_) + " indexed elements, elements per cycle", rate,
+                  target, target > 0 ? Bound::kAtLeast : Bound::kInformation);
   }
   auto hits = options_.mark_hit_rate.find(mark);
   if (hits != options_.mark_hit_rate.end()) {
@@ -1188,8 +1191,8 @@ void Harness::close_region() {
     if (region_lines_.empty() || lookups == 0)
       fail(name + " has a hit-rate target but saw no lookup of its range");
     else
-      report_figure(name + ": line buffer hit rate of the range", double(region_range_hits_) / double(lookups),
-                    hits->second);
+      report_figure("hit-rate" + region_key, name + ": line buffer hit rate of the range",
+                    double(region_range_hits_) / double(lookups), hits->second, Bound::kAtLeast);
   }
   if (options_.mark_no_memory.count(mark))
     std::printf("%s: no memory access, as required\n", name.c_str());
@@ -1226,15 +1229,23 @@ void Harness::open_region(const Event& e) {
   }
 }
 
-// A figure below its target is printed and counted, and does not fail the run.
-void Harness::report_figure(const std::string& text, double value, double target) {
-  if (target <= 0) {
-    std::printf("figure %s %.3f, for information\n", text.c_str(), value);
+// A missed figure is kept apart from the failed checks. The run goes on to
+// its end, and the closing line names the figure.
+void Harness::report_figure(const std::string& key, const std::string& text, double value, double target,
+                            Bound bound) {
+  const char* format = bound == Bound::kAtMost ? "%.0f" : "%.3f";
+  char value_text[32];
+  char target_text[32];
+  std::snprintf(value_text, sizeof value_text, format, value);
+  std::snprintf(target_text, sizeof target_text, format, target);
+  if (bound == Bound::kInformation) {
+    std::printf("figure %s %s %s, for information\n", key.c_str(), text.c_str(), value_text);
     return;
   }
-  bool met = value >= target;
-  if (!met) targets_missed_++;
-  std::printf("figure %s %.3f, target %.3f, %s\n", text.c_str(), value, target, met ? "met" : "missed");
+  bool met = bound == Bound::kAtMost ? value <= target : value >= target;
+  if (!met) figures_missed_.push_back(key);
+  std::printf("figure %s %s %s, target %s, %s\n", key.c_str(), text.c_str(), value_text, target_text,
+              met ? "met" : "missed");
 }
 
 int Harness::run() {
@@ -1380,10 +1391,17 @@ int Harness::run() {
                 failures_ > 1 ? (" (" + std::to_string(failures_) + " errors)").c_str() : "");
     return 1;
   }
-  std::printf("kok_sim: PASS %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles, %" PRIu64
-              " state compares%s%s%s\n",
-              dispatched_, traps_, cycle_, compares_,
-              targets_missed_ ? (", " + std::to_string(targets_missed_) + (targets_missed_ == 1 ? " figure target" : " figure targets") + " missed").c_str() : "",
+
+  // Every check passed, and only target figures may have been missed.
+  std::string verdict = "PASS";
+  if (!figures_missed_.empty()) {
+    verdict = "MISSED";
+    for (const std::string& key : figures_missed_) verdict += " " + key;
+    verdict += ",";
+  }
+  std::printf("kok_sim: %s %" PRIu64 " instructions, %" PRIu64 " traps, %" PRIu64 " cycles, %" PRIu64
+              " state compares%s%s\n",
+              verdict.c_str(), dispatched_, traps_, cycle_, compares_,
 #ifdef KOK_SIM_BACKDOOR
               "",
 #else
@@ -1392,7 +1410,7 @@ int Harness::run() {
               options_.model_only ? ", checked against the model only"
               : spike_checks_     ? ""
                                   : ", Spike checks stopped at the first bus error");
-  return 0;
+  return figures_missed_.empty() ? 0 : kExitFigureMissed;
 }
 
 }  // namespace kok

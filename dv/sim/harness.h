@@ -46,8 +46,7 @@ struct Options {
   std::map<unsigned, uint64_t> mark_max_exec;  // first issue to last register write
   std::map<unsigned, unsigned> mark_max_of;  // no slower than that region
   std::map<unsigned, unsigned> mark_max_exec_of;  // issue to last write no longer than that region's
-  std::map<unsigned, double> mark_min_read;  // fraction of R beats per cycle
-  // Memory figures of regions, reported against their target without failing
+  std::map<unsigned, double> mark_min_read;  // fraction of the read-port bound
   std::map<unsigned, std::pair<double, double>> mark_gather;  // indexed elements per cycle, large and small
   std::map<unsigned, double> mark_hit_rate;  // hits of the range named by a0 and a1 at the mark
   std::set<unsigned> mark_no_memory;         // no AR or AW while the region is open
@@ -112,7 +111,8 @@ class Harness {
   void print_stats();
   void close_region();
   void open_region(const Event& e);
-  void report_figure(const std::string& text, double value, double target);
+  enum class Bound { kAtLeast, kAtMost, kInformation };
+  void report_figure(const std::string& key, const std::string& text, double value, double target, Bound bound);
 
   bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   bool poisoned(uint64_t line, uint64_t salt, double rate) const;
@@ -254,7 +254,7 @@ class Harness {
   uint64_t region_range_reads_ = 0;
   uint64_t region_joins_ = 0;  // CNT_JOINS when the region opened
   uint64_t joins_now_ = 0;     // CNT_JOINS as sampled in this cycle
-  unsigned targets_missed_ = 0;
+  std::vector<std::string> figures_missed_;  // keys of missed target figures
 
   // registers that were still being written when the unit went idle
   uint64_t settle_since_ = UINT64_MAX;
