@@ -36,13 +36,22 @@ failed=0
 counted_failure=0
 known=0
 declare -A known_reason=()
+declare -A known_seen=()
 known_lines=()
 
 # KNOWN FAILURES
+# An entry allows one missed figure of one test on one build. Nothing else
+# that goes wrong in that run, and nothing on another build, is allowed.
 if [[ -f $known_list ]]; then
-  while read -r name reason; do
+  while read -r line; do
+    read -r name build figure reason <<<"$line"
     [[ -z $name || $name == \#* ]] && continue
-    known_reason[$name]=${reason:-no reason given}
+    if [[ ! $build =~ ^(large|small)$ || ! $figure =~ ^[a-z-]+:[0-9]+$ || -z $reason ]]; then
+      echo "FAIL   $known_list: '$line' needs a build, a figure and a reason"
+      failed=$((failed + 1))
+      continue
+    fi
+    known_reason["$name $build $figure"]=$reason
   done <"$known_list"
 fi
 
@@ -55,21 +64,36 @@ selected() {
   return 1
 }
 
-# One result line per test. A known failure is counted apart and does not
-# fail the run, and a listed test that passes is pointed out.
+# One result line per test. A run whose only failure is missed figures, each
+# listed for this build, is counted apart and does not fail make test. A
+# listed figure that a run meets is pointed out.
 report() {
-  local name=$1 pass=$2 fail=$3 note=$4
-  local key=${name%% *}
+  local name=$1 pass=$2 fail=$3 note=$4 missed=${5:-} log=${6:-}
+  local test=${name%% *} figure entry unlisted=()
   counted_failure=0
-  if [[ -v known_reason[$key] ]]; then
-    if ((fail > 0)); then
+  for entry in "${!known_reason[@]}"; do
+    [[ $entry == "$test $BUILD "* && -f $log ]] || continue
+    figure=${entry##* }
+    grep -qE "^figure $figure " "$log" || continue
+    known_seen[$entry]=1
+    if grep -qE "^figure $figure .*, met$" "$log"; then
+      note="$note, $figure met but listed as known failing"
+    fi
+  done
+  if [[ -n $missed ]]; then
+    for figure in $missed; do
+      [[ -v known_reason["$test $BUILD $figure"] ]] || unlisted+=("$figure")
+    done
+    if ((${#unlisted[@]} == 0)); then
       known=$((known + fail))
       passed=$((passed + pass))
-      known_lines+=("$name: ${known_reason[$key]}")
+      for figure in $missed; do
+        known_lines+=("$name: $figure: ${known_reason["$test $BUILD $figure"]}")
+      done
       echo "KNOWN  $name ($note)"
       return
     fi
-    note="$note, listed as known failing"
+    note="$note, not listed as known failing on the $BUILD build: ${unlisted[*]}"
   fi
   passed=$((passed + pass))
   failed=$((failed + fail))
@@ -89,10 +113,10 @@ show_tail() {
   echo "------"
 }
 
-# Each job leaves its counts, note and log in a result file, which the
-# summary reads in list order once every job has ended.
+# Each job leaves its counts, note, log and missed figures in a result file,
+# which the summary reads in list order once every job has ended.
 record() {
-  printf '%s\n%s\n%s\n%s\n' "$2" "$3" "$4" "$5" >"$result_dir/$1.result"
+  printf '%s\n%s\n%s\n%s\n%s\n' "$2" "$3" "$4" "$5" "${6:-}" >"$result_dir/$1.result"
 }
 
 # UNIT TESTBENCHES
@@ -168,9 +192,15 @@ run_program_test() {
   # shellcheck disable=SC2086
   timeout -k 10 "$TEST_TIMEOUT" "./$build_dir/kok_sim" --elf "tests/$name.elf" \
     --commits "tests/$name.commits" $options --seed "$SEED" >"$log" 2>&1
-  local status=$? seconds=$((SECONDS - start))
+  local status=$? seconds=$((SECONDS - start)) closing missed
+  # Exit status 3 means that every check passed and only the figures named
+  # on the closing line were missed.
+  closing=$(grep -E '^kok_sim: (PASS|FAIL|MISSED) ' "$log" | tail -n 1)
   if ((status == 0)); then
     record "test-$i" 1 0 "$seconds s, log $log" "$log"
+  elif ((status == 3)) && [[ $closing =~ ^kok_sim:\ MISSED\ ([^,]+), ]]; then
+    missed=${BASH_REMATCH[1]}
+    record "test-$i" 0 1 "missed $missed, $seconds s, log $log" "$log" "$missed"
   elif ((status == 124)); then
     record "test-$i" 0 1 "timed out after $TEST_TIMEOUT s, log $log" "$log"
   else
@@ -326,7 +356,7 @@ read_result() {
   fi
   local lines
   mapfile -t lines <"$file"
-  report "$1" "${lines[0]}" "${lines[1]}" "${lines[2]}"
+  report "$1" "${lines[0]}" "${lines[1]}" "${lines[2]}" "${lines[4]:-}" "${lines[3]}"
   show_tail "${lines[3]}"
   # Measured figures are shown whether or not they meet their target.
   if [[ -f ${lines[3]} ]]; then
@@ -361,6 +391,15 @@ for name in $TESTS; do
   fi
   echo "FAIL   $name is neither a unit testbench nor in $test_list"
   failed=$((failed + 1))
+done
+
+# A listed figure that no run of its test measured on this build is pointed
+# out, because the entry no longer matches anything.
+for entry in "${!known_reason[@]}"; do
+  read -r name build figure <<<"$entry"
+  [[ $build == "$BUILD" && " ${names[*]} " == *" $name "* ]] || continue
+  [[ -v known_seen[$entry] ]] && continue
+  echo "NOTE   $known_list lists $figure of $name, which no run measured"
 done
 
 # SUMMARY
