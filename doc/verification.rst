@@ -115,7 +115,7 @@ Measured regions
 
 A program marks a region with the hint ``slti x0, x0, N`` (N from 1 to 2047) and closes it with ``slti x0, x0, 0``. The harness waits for the unit and the AXI model to go idle at each mark, leaves no gap between the dispatches of the region, and measures it from its first dispatch to the last cycle in which a response was owed or ``status_busy`` was high. A region prints its cycles, instructions, AXI reads and R-channel use. It also prints the cycles from the first micro-op that leaves an issue queue to the last register write in lane 0, which the backdoor reads from the issue unit and the banks. Every lane writes in the same cycle.
 
-The memory figures are printed as lines that start with ``figure`` and end in ``met``, ``missed`` or ``for information``. A missed figure does not fail the run. The closing line counts it and ``make test`` shows every figure line. The hit rate of a range counts lookups of its lines: trace hits, AR transfers and joins. Joins are taken from counter 7, which the harness samples every cycle, so a program must give a range only where no other line can be joined. ``a0`` holds the first virtual address of the range and ``a1`` its length at the mark.
+Each ``--mark-`` option that sets a limit on a figure prints a line that starts with ``figure`` and the figure's name, which is the option without ``--mark-`` and the region (``min-read:1``, ``gather:20``). The line ends in ``met``, ``missed`` or, for a gather target of 0, ``for information``. A missed figure fails the run, but the run still goes on to its end with every other check, and its closing line names each missed figure (see below). ``make test`` shows every figure line. The hit rate of a range counts lookups of its lines: trace hits, AR transfers and joins. Joins are taken from counter 7, which the harness samples every cycle, so a program must give a range only where no other line can be joined. ``a0`` holds the first virtual address of the range and ``a1`` its length at the mark.
 
 Memory and MMU models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -190,25 +190,25 @@ Options
      - The model executes every Zve64x instruction it knows, so a program of instructions the unit does not execute yet fails on the unit's trap
    * - ``--mark-max-cycles N:C``
      - none
-     - Region N must take at most C cycles
+     - Figure ``max-cycles:N``: region N must take at most C cycles
    * - ``--mark-max-exec N:C``
      - none
-     - Region N must take at most C cycles from the first micro-op that leaves an issue queue to the last register write, both cycles counted
+     - Figure ``max-exec:N``: region N must take at most C cycles from the first micro-op that leaves an issue queue to the last register write, both cycles counted
    * - ``--mark-max-of N:M``
      - none
-     - Region N must take no more cycles than region M
+     - Figure ``max-of:N``: region N must take no more cycles than region M
    * - ``--mark-max-exec-of N:M``
      - none
-     - Region N must take no more cycles from its first issue to its last register write than region M, which must close before it
+     - Figure ``max-exec-of:N``: region N must take no more cycles from its first issue to its last register write than region M, which must close before it
    * - ``--mark-min-read N:F``
      - none
-     - R beats in at least a fraction F of the cycles of region N
+     - Figure ``min-read:N``: the load bytes of region N must be at least a fraction F of the read-port bound, which is one AXI data beat per cycle
    * - ``--mark-gather N:L[:S]``
      - none
-     - Figure: active elements of indexed loads per cycle in region N, against L on the large build and S on the small one (L when S is not given). A target of 0 reports the figure for information
+     - Figure ``gather:N``: active elements of indexed loads per cycle in region N must reach L on the large build and S on the small one (L when S is not given). A target of 0 reports the figure for information only
    * - ``--mark-hit-rate N:F``
      - none
-     - Figure: line buffer hit rate of the address range named at the mark of region N, against F
+     - Figure ``hit-rate:N``: the line buffer hit rate of the address range named at the mark of region N must reach F
    * - ``--mark-no-memory N``
      - none
      - Region N must see no AR or AW
@@ -228,7 +228,29 @@ Options
      - none
      - Passed to the Verilator context, for example ``+verilator+error+limit+N``
 
-``kok_sim`` exits with 0 only when every check passed, and prints one closing line that starts with ``kok_sim: PASS`` or ``kok_sim: FAIL`` and the first failure. A response that does not arrive within 200,000 cycles of the last one is a failure as well.
+``kok_sim`` prints one closing line and exits with a status that tells the outcomes apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Closing line
+     - Exit status
+     - Outcome
+   * - ``kok_sim: PASS``
+     - 0
+     - Every check passed and every figure met its target
+   * - ``kok_sim: MISSED`` and the names of the missed figures
+     - 3
+     - Every check passed, but the named figures missed their targets
+   * - ``kok_sim: FAIL`` and the first failure
+     - 1
+     - A check failed, whatever the figures
+   * - ``kok_sim: FAIL`` and the option
+     - 2
+     - A bad command line
+
+A response that does not arrive within 200,000 cycles of the last one is a failure as well.
 
 With ``--stats`` the elements per cycle are the active elements of all non-trapping instructions divided by the cycles from the first dispatch to the last response. A tour counts as temporal when its eviction carries the temporal bit and as spatial when more than one word of the touch bitmap is set.
 
@@ -280,7 +302,9 @@ Self-test and replay
 Test plan
 ---------
 
-Top-level test programs are assembly files in ``dv/tests/cases``, built by ``make tests`` into ``tests/<name>.elf`` and run on Spike at the build's VLEN into ``tests/<name>.commits``. Spike runs with ``-l --log-commits`` and an instruction limit, and a program passes on Spike only if it reaches ``tohost`` with a pass code and its log holds vector instructions. The logs are rebuilt when ``BUILD`` changes to a build with another VLEN. ``dv/tests/tests.list`` names each run with its ``kok_sim`` options, and ``dv/tests/known_failing.list`` names the runs that are expected to fail, with the reason.
+Top-level test programs are assembly files in ``dv/tests/cases``, built by ``make tests`` into ``tests/<name>.elf`` and run on Spike at the build's VLEN into ``tests/<name>.commits``. Spike runs with ``-l --log-commits`` and an instruction limit, and a program passes on Spike only if it reaches ``tohost`` with a pass code and its log holds vector instructions. The logs are rebuilt when ``BUILD`` changes to a build with another VLEN. ``dv/tests/tests.list`` names each run with its ``kok_sim`` options.
+
+``dv/tests/known_failing.list`` holds the target figures that are known to be missed. An entry names the test, the build (``large`` or ``small``), the figure (``min-read:1``) and the reason. A run is reported as known failing, and does not fail ``make test``, only when it closes with ``kok_sim: MISSED`` and every figure it names is listed for that test on the build under test. A crash, a time-out, a failed check or assertion, a missed figure that is not listed, and every failure on the other build fail ``make test``. The runner points out a listed figure that a run meets and an entry that no run of its test measured, and fails on an entry without a build, figure or reason.
 
 Program environment
 ~~~~~~~~~~~~~~~~~~~
