@@ -29,8 +29,9 @@ Targets
      - every unit testbench (``unit-<name>`` from ``dv/unit/*/unit.mk``)
        at its CI length, the reference model's self-test, then the lines
        of ``dv/tests/tests.list`` through ``kok_sim`` (see Tests)
-     - any failing test that is not in ``dv/tests/known_failing.list``, a
-       missing harness or program fragment, or an empty test list
+     - any failing test, except a missed figure that
+       ``dv/tests/known_failing.list`` lists for the build, a missing
+       harness or program fragment, or an empty test list
    * - ``soak``
      - every unit testbench at its full length, then every line of
        ``dv/tests/soak.list``, and on the large build the lines of
@@ -214,8 +215,10 @@ one. In the same way a testbench named in ``SOAK_ONLY_UNITS_<build>`` runs in
 ``unit-lanedp`` is named for the large build, because the lane datapaths and
 their reference package use no build parameter.
 
-A known failure still runs. It is reported with its reason and does not fail
-the target, and a listed test that passes is marked as such. The target
+A known failure still runs. A run whose only failure is a missed figure
+listed for the build is reported with its reason and does not fail the
+target, and a listed figure that is met is marked as such. The verification
+document (section Test plan) gives the rules. The target
 ends with a summary line of the form ``N passed, N failed``, in which known
 failures are counted apart. ``TESTS="a unit-b"`` runs only the named tests
 and testbenches, and a name that matches neither fails the run. Each
