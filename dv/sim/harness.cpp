@@ -1137,7 +1137,7 @@ void Harness::close_region() {
     if (!executed)
       fail(name + " has no issue followed by a register write, or the build has no backdoor");
     else
-      report_figure("max-exec" + region_key, name + ": cycles from the first issue to the last register write",
+      report_figure("max-exec" + region_key, "cycles from the first issue to the last register write in " + name,
                     double(exec_cycles), double(exec_limit->second), Bound::kAtMost);
   }
 
@@ -1152,13 +1152,13 @@ void Harness::close_region() {
       fail(name + " is compared with " + other_name + ", whose issue to last write was not measured before it");
     else
       report_figure("max-exec-of" + region_key,
-                    name + ": cycles from the first issue to the last register write, against " + other_name,
+                    "cycles from the first issue to the last register write in " + name + ", against " + other_name,
                     double(exec_cycles), double(measured->second), Bound::kAtMost);
   }
 
   auto limit = options_.mark_max_cycles.find(mark);
   if (limit != options_.mark_max_cycles.end())
-    report_figure("max-cycles" + region_key, name + ": cycles", double(cycles), double(limit->second), Bound::kAtMost);
+    report_figure("max-cycles" + region_key, "cycles of " + name, double(cycles), double(limit->second), Bound::kAtMost);
   auto other = options_.mark_max_of.find(mark);
   if (other != options_.mark_max_of.end()) {
     auto measured = region_cycles_.find(other->second);
@@ -1166,12 +1166,12 @@ void Harness::close_region() {
     if (measured == region_cycles_.end())
       fail(name + " is compared with " + other_name + ", which was not measured before it");
     else
-      report_figure("max-of" + region_key, name + ": cycles, against " + other_name, double(cycles),
+      report_figure("max-of" + region_key, "cycles of " + name + ", against " + other_name, double(cycles),
                     double(measured->second), Bound::kAtMost);
   }
   auto share = options_.mark_min_read.find(mark);
   if (share != options_.mark_min_read.end())
-    report_figure("min-read" + region_key, name + ": share of the read-port bound", load_share, share->second,
+    report_figure("min-read" + region_key, "share of the read-port bound in " + name, load_share, share->second,
                   Bound::kAtLeast);
 
   auto gather = options_.mark_gather.find(mark);
@@ -1179,7 +1179,9 @@ void Harness::close_region() {
     double rate = cycles ? double(region_indexed_elements_) / double(cycles) : 0.0;
     double target = KOK_VLEN >= 1024 ? gather->second.first : gather->second.second;
     report_figure("gather" + region_key,
-                  name + ": " + std::to_string(region_indexed_elements_) + " indexed elements, elements per cycle", rate,
+                  "elements per cycle in " + name + " (" + std::to_string(region_indexed_elements_) +
+                      " indexed elements)",
+                  rate,
                   target, target > 0 ? Bound::kAtLeast : Bound::kInformation);
   }
   auto hits = options_.mark_hit_rate.find(mark);
@@ -1191,7 +1193,7 @@ void Harness::close_region() {
     if (region_lines_.empty() || lookups == 0)
       fail(name + " has a hit-rate target but saw no lookup of its range");
     else
-      report_figure("hit-rate" + region_key, name + ": line buffer hit rate of the range",
+      report_figure("hit-rate" + region_key, "line buffer hit rate of the range of " + name,
                     double(region_range_hits_) / double(lookups), hits->second, Bound::kAtLeast);
   }
   if (options_.mark_no_memory.count(mark))
@@ -1239,12 +1241,12 @@ void Harness::report_figure(const std::string& key, const std::string& text, dou
   std::snprintf(value_text, sizeof value_text, format, value);
   std::snprintf(target_text, sizeof target_text, format, target);
   if (bound == Bound::kInformation) {
-    std::printf("figure %s %s %s, for information\n", key.c_str(), text.c_str(), value_text);
+    std::printf("figure %s %s = %s, for information\n", key.c_str(), text.c_str(), value_text);
     return;
   }
   bool met = bound == Bound::kAtMost ? value <= target : value >= target;
   if (!met) figures_missed_.push_back(key);
-  std::printf("figure %s %s %s, target %s, %s\n", key.c_str(), text.c_str(), value_text, target_text,
+  std::printf("figure %s %s = %s, target %s, %s\n", key.c_str(), text.c_str(), value_text, target_text,
               met ? "met" : "missed");
 }
 
