@@ -304,7 +304,7 @@ Test plan
 
 Top-level test programs are assembly files in ``dv/tests/cases``, built by ``make tests`` into ``tests/<name>.elf`` and run on Spike at the build's VLEN into ``tests/<name>.commits``. Spike runs with ``-l --log-commits`` and an instruction limit, and a program passes on Spike only if it reaches ``tohost`` with a pass code and its log holds vector instructions. The logs are rebuilt when ``BUILD`` changes to a build with another VLEN. ``dv/tests/tests.list`` names each run with its ``kok_sim`` options.
 
-``dv/tests/known_failing.list`` holds the target figures that are known to be missed. An entry names the test, the build (``large`` or ``small``), the figure (``min-read:1``) and the reason. A run is reported as known failing, and does not fail ``make test``, only when it closes with ``kok_sim: MISSED`` and every figure it names is listed for that test on the build under test. A crash, a time-out, a failed check or assertion, a missed figure that is not listed, and every failure on the other build fail ``make test``. The runner points out a listed figure that a run meets and an entry that no run of its test measured, and fails on an entry without a build, figure or reason.
+``dv/tests/known_failing.list`` holds the target figures that are known to be missed. An entry names the test, the build (``large`` or ``small``), the figure (``min-read:1``) and the reason. A run is reported as known failing, and does not fail ``make test``, only when it closes with ``kok_sim: MISSED`` and every figure it names is listed for that test on the build under test. Every other outcome fails ``make test``: a crash, a time-out, a failed check or assertion, and a missed figure that is not listed for that build. The runner points out a listed figure that a run meets and an entry that no run of its test measured, and fails on an entry without a build, figure or reason.
 
 Program environment
 ~~~~~~~~~~~~~~~~~~~
