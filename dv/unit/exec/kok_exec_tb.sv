@@ -11,6 +11,9 @@ module kok_exec_tb;
   localparam int unsigned RESET_CYCLES = 5;
   localparam int unsigned DRAIN_LIMIT = 4000;
   localparam int unsigned STALL_LIMIT = 2000;
+  localparam int unsigned STARVE_LIMIT = 4;  // passed-over cycles before a guard holds others off
+  localparam int unsigned OLDEST_BOUND = 24;  // cycles for the oldest ready arithmetic micro-op
+  localparam int unsigned SQUASH_PERIOD = 6;
 
   typedef enum int {
     KIND_ARITH,
@@ -194,6 +197,7 @@ module kok_exec_tb;
   // knobs of the current phase
   int unsigned mem_ready_pct;
   int unsigned squash_per_mille;
+  int unsigned commit_pct;
   int unsigned front_pct;
   logic divides;  // divide micro-ops in the random mix
   logic spreads;  // widening and extension micro-ops in the random mix
@@ -1452,7 +1456,7 @@ module kok_exec_tb;
       squash();
       return;
     end
-    while (slots < COMMIT_WIDTH && rob_q.size() != 0 && ($urandom % 100) < 70) begin
+    while (slots < COMMIT_WIDTH && rob_q.size() != 0 && ($urandom % 100) < commit_pct) begin
       tb_uop_t head = rob_q[0];
       if (head.instr > sent_instr) break;
       if (head.ruop.uop.exec_commit && !head.done) break;
@@ -1948,6 +1952,194 @@ module kok_exec_tb;
     if (early_reads != instructions) error("not every micro-op started two cycles late");
   endtask
 
+  // OLDEST ACROSS SQUASHES
+  // A vadd.vv whose sources and destination sit in even registers is
+  // followed by partial-vl vadd.vv on the ALU and fixed-point pipes, whose
+  // old vd reads take the bank reads it needs one and two cycles on. A
+  // squash every SQUASH_PERIOD cycles disables select while the guard
+  // counts. Every micro-op is committed a cycle after it is accepted, so the
+  // queued ones outlive the squashes. One run per squash phase.
+  logic oldest_watch;  // bound check of the oldest arithmetic micro-op on
+  int unsigned oldest_wait_max;
+
+  // Move an even register to the front of the free list.
+  function automatic logic even_first();
+    for (int i = 0; i < free_list.size(); i++) begin
+      if (!free_list[i][0]) begin
+        logic [PREG_W-1:0] p = free_list[i];
+        free_list.delete(i);
+        free_list.push_front(p);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic run_oldest_squash(int unsigned phase);
+    int even_regs[$];
+    int vs1;
+    int vs2;
+    int vd_oldest;
+    int destinations[$];
+    int unsigned next_dst = 0;
+    int unsigned others = 0;
+    int oldest_seq = -1;
+    logic oldest_committed = 1'b0;
+    int unsigned partial = VLENB / 8 - 1;
+    front_pct = 100;
+    mem_ready_pct = 100;
+    squash_per_mille = 0;
+    probe_pct = 0;
+    commit_pct = 100;
+
+    for (int a = 1; a < ARCH_REGS; a++) if (!arch_map[a][0]) even_regs.push_back(a);
+    if (even_regs.size() < 7) begin
+      error($sformatf("only %0d architectural registers map to even registers", even_regs.size()));
+      return;
+    end
+    vs1 = even_regs[0];
+    vs2 = even_regs[1];
+    vd_oldest = even_regs[2];
+    for (int k = 3; k < 7; k++) destinations.push_back(even_regs[k]);
+
+    for (int unsigned n = 0; n < 90; n++) begin
+      logic squash_now;
+      @(negedge clk);
+      observe();
+      free_registers();
+
+      // older ones first, then the oldest, then a stream of younger ones
+      if (gen_q.size() < 2 && uops_in_flight() + 2 < ROB_ENTRIES && n < 70 && even_first()) begin
+        if (others == 8 && oldest_seq < 0) begin
+          gen_arith(OP_ADD, UNIT_INT, SEW_64, 0, int'(VLENB / 8), 0, 1'b1, 1'b0, '0, vd_oldest, vs1,
+                    vs2);
+          oldest_seq = gen_q[$].seq;
+        end else begin
+          gen_arith(OP_ADD, others % 2 == 0 ? UNIT_ALU : UNIT_FXP, SEW_64, 0, int'(partial), 0, 1'b1,
+                    1'b0, '0, destinations[next_dst], vs1, vs2);
+          next_dst = (next_dst + 1) % destinations.size();
+          others++;
+        end
+      end
+
+      if (oldest_seq >= 0 && !oldest_committed) begin
+        oldest_committed = 1'b1;
+        foreach (gen_q[i]) if (gen_q[i].seq == oldest_seq) oldest_committed = 1'b0;
+        foreach (rob_q[i]) if (rob_q[i].seq == oldest_seq) oldest_committed = 1'b0;
+      end
+      squash_now = oldest_committed && n < 70 && cycle % SQUASH_PERIOD == phase;
+      if (squash_now) begin
+        ctrl.commit_valid = '0;
+        squash();
+      end else begin
+        drive_commit();
+      end
+      drive_front();
+      drive_lsu();
+      #1;
+      settle_front();
+      settle_lsu();
+    end
+    commit_pct = 70;
+  endtask
+
+  // SQUASH WITHDRAWS A READ
+  // The load-store side offers a read that the port refuses, and a squash in
+  // that cycle removes the micro-op it belongs to. The next cycle offers a
+  // read of another register. Vadd.vv with both sources in even registers
+  // fill bank 0 at the port offset, so reads of beat 0 of an even register
+  // are refused in the cycle after each pick.
+  task automatic run_read_withdrawn();
+    int even_regs[$];
+    int odd_regs[$];
+    logic withdrawn = 1'b0;
+    int unsigned next_dst = 0;
+    front_pct = 100;
+    mem_ready_pct = 100;
+    squash_per_mille = 0;
+    probe_pct = 0;
+
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      if (arch_map[a][0]) odd_regs.push_back(a);
+      else even_regs.push_back(a);
+    end
+    if (even_regs.size() < 4 || odd_regs.size() < 1) begin
+      error("too few even or odd registers for the withdrawn read");
+      return;
+    end
+
+    for (int unsigned n = 0; n < 200 && !withdrawn; n++) begin
+      logic offered = 1'b0;
+      logic refused = 1'b0;
+      @(negedge clk);
+      observe();
+      free_registers();
+      if (gen_q.size() < 2 && free_list.size() > 2 && uops_in_flight() + 2 < ROB_ENTRIES) begin
+        gen_arith(OP_ADD, UNIT_INT, SEW_64, 0, int'(VLENB / 8), 0, 1'b1, 1'b0, '0,
+                  even_regs[2+next_dst], even_regs[0], even_regs[1]);
+        next_dst = (next_dst + 1) % (even_regs.size() - 2);
+      end
+
+      // offer beat 0 of a mapped even register
+      if (!rd_hold && !probe_active && n > 4 && mem_uop.written[arch_map[even_regs[0]]]) begin
+        probe_active = 1'b1;
+        probe_preg   = arch_map[even_regs[0]];
+        probe_beat   = 1'b0;
+        probe_data   = model_reg[probe_preg];
+        lsu_pins[probe_preg]++;
+        vrf.rd_valid = 1'b1;
+        vrf.rd_preg  = probe_preg;
+        vrf.rd_beat  = probe_beat;
+        offered = 1'b1;
+        #1;
+        refused = !vrf.rd_ready;
+      end
+
+      if (refused) begin
+        probe_active = 1'b0;
+        lsu_pins[probe_preg]--;
+        ctrl.commit_valid = '0;
+        squash();
+      end else begin
+        drive_commit();
+      end
+      drive_front();
+      drive_lsu();
+      if (offered) vrf.rd_valid = 1'b1;
+      #1;
+      settle_front();
+      settle_lsu();
+      if (refused) begin
+        rd_hold  = 1'b0;
+        withdrawn = 1'b1;
+      end
+    end
+    if (!withdrawn) begin
+      error("no read was refused, so none was withdrawn");
+      return;
+    end
+
+    // another register's read in the next cycle
+    @(negedge clk);
+    observe();
+    free_registers();
+    drive_commit();
+    drive_front();
+    drive_lsu();
+    probe_active = 1'b1;
+    probe_preg   = arch_map[odd_regs[0]];
+    probe_beat   = 1'b1;
+    probe_data   = model_reg[probe_preg];
+    lsu_pins[probe_preg]++;
+    vrf.rd_valid = 1'b1;
+    vrf.rd_preg  = probe_preg;
+    vrf.rd_beat  = probe_beat;
+    #1;
+    settle_front();
+    settle_lsu();
+    repeat (20) step();
+  endtask
+
   // RANDOM TRAFFIC
   task automatic run_random(string phase, int unsigned instructions, logic stop_midway);
     int unsigned generated = 0;
@@ -1986,6 +2178,7 @@ module kok_exec_tb;
     divides = 1'b1;
     spreads = 1'b1;
     probe_pct = 20;
+    commit_pct = 70;
     wr_hold = 1'b0;
     rd_hold = 1'b0;
 
@@ -2003,6 +2196,21 @@ module kok_exec_tb;
 
     run_same_parity(60);
     close_test("masked widening in one bank parity");
+
+    oldest_watch = 1'b1;
+    oldest_wait_max = 0;
+    for (int unsigned phase = 0; phase < SQUASH_PERIOD; phase++) begin
+      run_oldest_squash(phase);
+      drain_and_sweep("oldest across squashes");
+    end
+    oldest_watch = 1'b0;
+    $display("oldest across squashes: the oldest ready arithmetic micro-op waited at most %0d cycles (bound %0d)",
+             oldest_wait_max, OLDEST_BOUND);
+    close_test("oldest across squashes");
+
+    run_read_withdrawn();
+    drain_and_sweep("read withdrawn by a squash");
+    close_test("read withdrawn by a squash");
 
     // random traffic with full rates, then with backpressure and squashes
     front_pct = 100;
@@ -2144,6 +2352,72 @@ module kok_exec_tb;
       $display("TRACE %0d vrf read p%0d beat %0d", cycle, vrf.rd_preg, vrf.rd_beat);
     end
     if (trace && vrf.done_valid) $display("TRACE %0d vrf done p%0d", cycle, vrf.done_preg);
+  end
+
+  // STARVATION GUARDS
+  // The oldest ready arithmetic micro-op that has been passed over in
+  // STARVE_LIMIT cycles with select enabled goes before every younger one,
+  // and a multiply head that has waited as long holds the arithmetic and
+  // cross-lane picks off. Cycles with select disabled neither count nor
+  // restart the count.
+  logic [ARITH_QUEUE_DEPTH-1:0] last_oldest_ready;
+  int unsigned arith_passes;
+  int unsigned oldest_wait;
+  logic arith_guard_failed;
+  int unsigned mul_passes;
+  logic mul_guard_failed;
+
+  always @(posedge clk) begin
+    automatic logic [ARITH_QUEUE_DEPTH-1:0] oldest_ready =
+        u_issue.u_arith_queue.oldest & u_issue.u_arith_queue.sources_met;
+    automatic logic [ARITH_QUEUE_DEPTH-1:0] picked = u_issue.u_arith_queue.pick;
+    if (rst || oldest_ready != last_oldest_ready) begin
+      arith_passes = 0;
+      oldest_wait = 0;
+      arith_guard_failed = 1'b0;
+    end
+    if (!rst && oldest_ready != '0) begin
+      if ((picked & ~oldest_ready) != '0 && arith_passes >= STARVE_LIMIT && !arith_guard_failed) begin
+        error($sformatf("younger arithmetic micro-op picked after the oldest was passed over %0d times",
+                        arith_passes));
+        arith_guard_failed = 1'b1;
+      end
+      if ((picked & oldest_ready) != '0) begin
+        arith_passes = 0;
+        oldest_wait = 0;
+      end else begin
+        oldest_wait++;
+        if (oldest_watch && oldest_wait > oldest_wait_max) oldest_wait_max = oldest_wait;
+        if (oldest_watch && oldest_wait == OLDEST_BOUND + 1) begin
+          error($sformatf("oldest ready arithmetic micro-op still queued after %0d cycles", OLDEST_BOUND + 1));
+        end
+        if (u_issue.u_arith_queue.select_enable
+            && (u_issue.u_arith_queue.candidate & oldest_ready) == '0)
+          arith_passes++;
+      end
+    end
+    last_oldest_ready = (picked & oldest_ready) != '0 ? '0 : oldest_ready;
+  end
+
+  always @(posedge clk) begin
+    automatic logic mul_eligible = u_issue.u_mul.head_valid
+        && all_sources_ready(u_issue.u_mul.head, u_issue.preg_ready)
+        && !(u_issue.u_mul.head.uop.unit == UNIT_DIV && u_issue.u_mul.div_active);
+    if (rst || !mul_eligible) begin
+      mul_passes = 0;
+      mul_guard_failed = 1'b0;
+    end else begin
+      if (mul_passes >= STARVE_LIMIT && (u_issue.arith_sel || u_issue.xlu_sel) && !mul_guard_failed) begin
+        error($sformatf("a pick went ahead of a multiply head that waited %0d cycles", mul_passes));
+        mul_guard_failed = 1'b1;
+      end
+      if (u_issue.u_mul.pop) begin
+        mul_passes = 0;
+        mul_guard_failed = 1'b0;
+      end else if (u_issue.u_mul.select_enable) begin
+        mul_passes++;
+      end
+    end
   end
 
   // Cycle watchdog
