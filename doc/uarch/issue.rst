@@ -103,7 +103,10 @@ an early hold of its own for the two-cycle-late case.
 Each of the two queues can take the bank slots that the other's oldest ready
 micro-op needs. A queue whose oldest ready micro-op has been passed over for
 four cycles holds the other off (the multiply head wins when both starve), and
-the cross-lane head waits while either starves.
+the cross-lane head waits while either starves. Only cycles with select
+enabled count. A cycle in which select is disabled (a squash, or the other
+guard or a cross-lane stream holding the queue off) keeps the count, which
+restarts only when the oldest micro-op leaves or is no longer ready.
 
 Saturation reports
 ------------------
@@ -278,7 +281,9 @@ The request registers sit at the issue boundary, so neither the slot check nor
 a lane's bank address depends on the load-store unit's logic in the same
 cycle. ``rd_ready`` and ``wr_ready`` are per-bank flags registered from the
 slot table, selected by the requested register's bank. This is possible
-because no pick reserves offset 1. ``rd_data`` is the bank output of every
+because no pick reserves offset 1. Ready therefore depends only on the
+request offered in its own cycle, and the load-store unit may withdraw a
+refused read in a squash cycle. ``rd_data`` is the bank output of every
 lane through its registered bank and port select, with no further register, so
 the read latency stays two cycles. Port writes never meet a pipe write,
 because pipes reserve writes at least four cycles ahead.
@@ -354,10 +359,25 @@ mask logical ops, compares and carry-outs at every LMUL as renamed mask
 chains, and the narrowing shifts and clips at every legal SEW and LMUL as
 pairs of micro-ops with a chain register, a quarter of them with the
 destination at the bottom of the wide source group. Every write of the multiply and divide pipes and of mask results is
-checked as it is written. Each run has five parts, each counted as one test: the chaining
-pair from reset, a phase that keeps every pipe busy (below), random traffic at
-full rate, random traffic with backpressure and squashes, and a reset in the
-middle of traffic followed by more traffic.
+checked as it is written. Each run has eight parts, each counted as one test: the chaining
+pair from reset, a phase that keeps every pipe busy (below), masked widening
+ops in one bank parity, the oldest micro-op across squashes (below), a read
+withdrawn by a squash, random traffic at full rate, random traffic with
+backpressure and squashes, and a reset in the middle of traffic followed by
+more traffic.
+
+In every part the testbench counts, from the queue's oldest and candidate
+flags, the cycles with select enabled in which the oldest ready arithmetic
+micro-op was passed over, and fails if a younger one is picked after four.
+It likewise fails if an arithmetic or cross-lane pick goes ahead of a
+multiply head that has waited four such cycles. The oldest-across-squashes
+part queues a ``vadd.vv`` in even registers behind ALU and fixed-point
+``vadd.vv`` with a partial vl, whose old vd reads take the bank reads it
+needs. It commits every micro-op in the cycle after it is accepted and
+squashes every six cycles, so the queued micro-ops outlive the squashes. It
+runs once for each squash phase and fails if the oldest ready micro-op waits
+more than 24 cycles. The withdrawn-read part squashes in a cycle in which the
+port refuses a read and offers another register's read in the next cycle.
 
 The every-pipe phase interleaves single-register ``vadd`` (ALU), ``vmacc``
 and ``vsadd`` with loads and stores on other registers, while the load-store

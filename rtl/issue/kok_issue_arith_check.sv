@@ -49,6 +49,12 @@ module kok_issue_arith_check #(
       select_enable && (oldest & sources_met) != '0 && (oldest & candidate) == '0
   ));
 
+  // A cycle with select disabled neither advances nor clears the guard.
+  a_starve_holds_without_select :
+  assert property (@(posedge clk) disable iff (rst)
+      !select_enable && (oldest & sources_met) != '0
+      |=> starve_count == $past(starve_count));
+
   a_squash_drops_uncommitted :
   assert property (@(posedge clk) disable iff (rst) squash |=> (valid & ~committed) == '0);
 

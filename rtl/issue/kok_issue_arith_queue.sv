@@ -47,6 +47,7 @@ module kok_issue_arith_queue
   logic        [   DEPTH-1:0] candidate;
   logic        [   DEPTH-1:0] sources_met;
   logic        [   DEPTH-1:0] oldest;
+  logic                       oldest_waits;
   logic                       oldest_passed;
   logic                       hold_younger;
   logic        [STARVE_W-1:0] starve_count;
@@ -118,13 +119,17 @@ module kok_issue_arith_queue
     end
   end
 
-  assign oldest_passed = select_enable && |(oldest & sources_met) && !(|(oldest & candidate));
+  assign oldest_waits  = |(oldest & sources_met);
+  assign oldest_passed = select_enable && oldest_waits && !(|(oldest & candidate));
   assign hold_younger  = starve_count == STARVE_W'(STARVE_LIMIT);
   assign starving      = hold_younger;
 
+  // A cycle with select disabled holds the count. Clearing it there would
+  // let a squash or a starving multiply head restart the guard every few
+  // cycles and keep the oldest waiting past its bound.
   always_ff @(posedge clk) begin
-    if (rst || !oldest_passed) starve_count <= '0;
-    else if (!hold_younger) starve_count <= starve_count + 1'b1;
+    if (rst || !oldest_waits || |(oldest & pick)) starve_count <= '0;
+    else if (oldest_passed && !hold_younger) starve_count <= starve_count + 1'b1;
   end
 
   // OLDEST FIRST

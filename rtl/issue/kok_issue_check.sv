@@ -161,9 +161,12 @@ module kok_issue_check
       rd_valid && rd_ready, VRF_READ_LATENCY
   ));
 
-  // The load-store unit holds its requests until accepted.
+  // The load-store unit holds its requests until accepted. A squash may
+  // withdraw a refused index or mask read, which is harmless because ready
+  // depends only on the request offered in its own cycle.
   a_read_request_stable :
-  assert property (@(posedge clk) disable iff (rst) rd_valid && !rd_ready |=> rd_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      rd_valid && !rd_ready && !squash |=> rd_valid && $stable(
       rd_preg
   ) && $stable(
       rd_beat

@@ -115,14 +115,15 @@ module kok_issue_mul
   logic [STARVE_W-1:0] starve_count;
   logic head_waits;
 
-  assign head_waits = select_enable && head_valid && all_sources_ready(
+  assign head_waits = head_valid && all_sources_ready(
       head, preg_ready
   ) && !(head.uop.unit == UNIT_DIV && div_active);
   assign starving = starve_count == STARVE_W'(STARVE_LIMIT);
 
+  // As in the arithmetic queue, a cycle with select disabled holds the count.
   always_ff @(posedge clk) begin
     if (rst || !head_waits || pop) starve_count <= '0;
-    else if (!starving) starve_count <= starve_count + 1'b1;
+    else if (select_enable && !starving) starve_count <= starve_count + 1'b1;
   end
 
   assign head_ready = select_enable && head_valid && all_sources_ready(
