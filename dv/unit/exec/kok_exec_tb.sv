@@ -1953,12 +1953,12 @@ module kok_exec_tb;
   endtask
 
   // OLDEST ACROSS SQUASHES
-  // A vadd.vv whose sources and destination sit in even registers is
-  // followed by partial-vl vadd.vv on the ALU and fixed-point pipes, whose
-  // old vd reads take the bank reads it needs one and two cycles on. A
-  // squash every SQUASH_PERIOD cycles disables select while the guard
-  // counts. Every micro-op is committed a cycle after it is accepted, so the
-  // queued ones outlive the squashes. One run per squash phase.
+  // Partial-vl vadd.vv on the ALU and fixed-point pipes, whose old vd reads
+  // also take even banks, come before and after a vadd.vv in even registers,
+  // so the latter is passed over. A squash every SQUASH_PERIOD cycles
+  // disables select while the guard counts. Every micro-op is committed a
+  // cycle after it is accepted, so the queued ones outlive the squashes. One
+  // run per squash phase.
   logic oldest_watch;  // bound check of the oldest arithmetic micro-op on
   int unsigned oldest_wait_max;
 
@@ -2171,6 +2171,8 @@ module kok_exec_tb;
     errors = 0;
     checks = 0;
     squashes = 0;
+    arith_guard_holds = 0;
+    mul_guard_holds = 0;
     narrow_instructions = 0;
     instr_count = 0;
     uop_seq = 0;
@@ -2235,6 +2237,8 @@ module kok_exec_tb;
 
     $display("unit-exec: %0d data checks, %0d squashes, %0d instructions, %0d narrowing", checks,
              squashes, instr_count, narrow_instructions);
+    $display("unit-exec: the arithmetic guard held younger picks off %0d times, the multiply guard %0d times",
+             arith_guard_holds, mul_guard_holds);
     if (narrow_instructions == 0) begin
       $display("FAIL no narrowing instruction was generated");
       tests_failed++;
@@ -2366,6 +2370,8 @@ module kok_exec_tb;
   logic arith_guard_failed;
   int unsigned mul_passes;
   logic mul_guard_failed;
+  int unsigned arith_guard_holds;  // episodes in which the oldest reached STARVE_LIMIT passes
+  int unsigned mul_guard_holds;
 
   always @(posedge clk) begin
     automatic logic [ARITH_QUEUE_DEPTH-1:0] oldest_ready =
@@ -2392,8 +2398,10 @@ module kok_exec_tb;
           error($sformatf("oldest ready arithmetic micro-op still queued after %0d cycles", OLDEST_BOUND + 1));
         end
         if (u_issue.u_arith_queue.select_enable
-            && (u_issue.u_arith_queue.candidate & oldest_ready) == '0)
+            && (u_issue.u_arith_queue.candidate & oldest_ready) == '0) begin
           arith_passes++;
+          if (arith_passes == STARVE_LIMIT) arith_guard_holds++;
+        end
       end
     end
     last_oldest_ready = (picked & oldest_ready) != '0 ? '0 : oldest_ready;
@@ -2416,6 +2424,7 @@ module kok_exec_tb;
         mul_guard_failed = 1'b0;
       end else if (u_issue.u_mul.select_enable) begin
         mul_passes++;
+        if (mul_passes == STARVE_LIMIT) mul_guard_holds++;
       end
     end
   end
