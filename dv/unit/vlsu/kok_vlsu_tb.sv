@@ -403,6 +403,26 @@ module kok_vlsu_tb;
 
   write_t expected_writes[$];
 
+  // STORE WRITE LOG
+  // Every line write and every committed strided or indexed store element,
+  // in order, for the tests that check how elements are grouped into writes.
+  typedef struct {
+    longint unsigned line;
+    logic [LINE_BYTES-1:0] strb;
+    logic [LINE_BITS-1:0] data;
+  } line_write_t;
+
+  typedef struct {
+    int insn;
+    int element;
+    int size;
+    longint unsigned pa[8];
+    byte unsigned value[8];
+  } element_write_t;
+
+  line_write_t write_log[$];
+  element_write_t element_log[$];
+
   // Every committed store byte, in program and element order, per physical
   // address. A write must carry a value at or after the last one matched,
   // so a byte is never written out of element order, while writes that a
@@ -620,6 +640,7 @@ module kok_vlsu_tb;
       if (st_writes == 0) first_write = cycle;
       last_write = cycle;
       st_writes++;
+      write_log.push_back('{line: line, strb: lbuf.st_strb, data: lbuf.st_data});
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (lbuf.st_strb[b])
           check_write_byte(line * LINE_BYTES + longint'(b), lbuf.st_data[8*b+:8]);
@@ -1088,6 +1109,7 @@ module kok_vlsu_tb;
     int bytes;
     int per_reg;
     int limit;
+    element_write_t element_record;
     insn = u.insn;
     bytes = 1 << insn.eew_log;
     per_reg = elements_per_reg(insn);
@@ -1130,7 +1152,13 @@ module kok_vlsu_tb;
           value = u.src_data[(e-u.k*per_reg)*bytes+b];
           ref_memory[pa] = value;
           byte_values[pa].push_back(value);
+          element_record.pa[b] = pa;
+          element_record.value[b] = value;
         end
+        element_record.insn = insn.id;
+        element_record.element = e;
+        element_record.size = bytes;
+        element_log.push_back(element_record);
       end
     end else begin
       write_t w;
@@ -1247,6 +1275,8 @@ module kok_vlsu_tb;
     reads.delete();
     ack_due.delete();
     expected_writes.delete();
+    write_log.delete();
+    element_log.delete();
     small_pages.delete();
     big_pages.delete();
     bad_lines.delete();
@@ -2476,6 +2506,170 @@ module kok_vlsu_tb;
             $sformatf("%0d traps and %0d shared lines released", traps, share_releases));
   endtask
 
+  // SPLIT SEGMENT ELEMENT ON TWO FAULTING PAGES
+  // Field 0 of a segment has one byte on each of two pages. The first page's
+  // fault is reported whenever that page faults, with its own cause, and the
+  // second page's only when the first translates.
+  function automatic void map_page(longint unsigned va, int kind);
+    pte_t pte;
+    pte.ppn = 64'h9_0000 + (va >> 12) % 64'h1000;
+    pte.readable = 1;
+    pte.writable = 1;
+    pte.dirty = 1;
+    pte.access_fault = (kind == 2);
+    // kind 1 leaves the page unmapped, a page fault
+    if (kind != 1) small_pages[va>>12] = pte;
+  endfunction
+
+  task automatic test_segment_store_split_faults();
+    longint unsigned pair[5];
+    int first_kind[5];
+    int second_kind[5];
+    insn_c insn;
+    insn_c brief_case;
+    longint unsigned targets[$];
+    int expected_traps;
+    reset_model();
+    map_pages(0);
+    // first and second page of each pair: 0 mapped, 1 page fault, 2 access fault
+    pair = '{64'h1_0001_4000, 64'h1_0001_8000, 64'h1_0001_c000, 64'h1_0002_0000, 64'h1_0002_4000};
+    first_kind = '{2, 1, 2, 0, 1};
+    second_kind = '{2, 2, 1, 2, 0};
+    foreach (pair[i]) begin
+      map_page(pair[i] - PAGE, 0);
+      map_page(pair[i], first_kind[i]);
+      map_page(pair[i] + PAGE, second_kind[i]);
+    end
+    expected_traps = 0;
+    foreach (pair[i]) begin
+      longint unsigned split;
+      split = pair[i] + PAGE - 1;
+      // vsseg2e16.v at SEW 16, vl 4
+      insn = make_segment(1, MOP_UNIT, 2, 1, 1, 4, 0, 0, split, 0, 0, no_targets);
+      if (i == 0) brief_case = insn;
+      // vssseg2e16.v with segment 0 split, and with segment 1 split after a
+      // segment on a mapped page
+      void'(make_segment(1, MOP_STRIDE, 2, 1, 1, 4, 0, 0, split, 64'h40, 0, no_targets));
+      void'(make_segment(1, MOP_STRIDE, 2, 1, 1, 4, 0, 0, pair[i] - 64'h10, longint'(PAGE + 64'hf),
+                         0, no_targets));
+      // vsuxseg2ei32.v, vsuxseg5ei32.v and vsoxseg7ei32.v with index 0 first
+      targets.delete();
+      for (int e = 0; e < 4; e++) targets.push_back(split + longint'(e * 64'h20));
+      void'(make_segment(1, MOP_INDEX_UNORD, 2, 1, 1, 4, 0, 0, split, 0, 2, targets));
+      void'(make_segment(1, MOP_INDEX_UNORD, 5, 1, 1, 4, 0, 0, split, 0, 2, targets));
+      void'(make_segment(1, MOP_INDEX_ORD, 7, 1, 1, 4, 0, 0, split, 0, 2, targets));
+      expected_traps += 6;
+    end
+    run_test("segment_store_split_element_faults");
+    require(brief_case.stopped && brief_case.stop_element == 0
+            && brief_case.cause == CAUSE_STORE_ACCESS && brief_case.tval == 64'h1_0001_4fff,
+            "the model does not expect the first page's fault of the split element");
+    require(traps == expected_traps, $sformatf("%0d traps, %0d expected", traps, expected_traps));
+  endtask
+
+  // SAME BYTES IN ONE STRIDED STORE
+  // Elements of a strided store that meet on the same bytes must each be
+  // written, in element order. The final memory would look the same if
+  // earlier elements were dropped, so the writes themselves are compared
+  // with the committed elements. A write holds one element or several
+  // elements whose bytes are disjoint, and every element is written whole.
+  // The first problem found is returned, or an empty string.
+  function automatic string check_element_writes(ref int writes_of[int]);
+    int k;
+    k = 0;
+    foreach (write_log[w]) begin
+      logic [LINE_BYTES-1:0] covered;
+      int first;
+      covered = '0;
+      first = k;
+      while (k < element_log.size()) begin
+        bit fits;
+        fits = 1;
+        for (int b = 0; b < element_log[k].size; b++) begin
+          int offset;
+          offset = int'(element_log[k].pa[b] % LINE_BYTES);
+          if (element_log[k].pa[b] / LINE_BYTES != write_log[w].line || !write_log[w].strb[offset]
+              || covered[offset] || write_log[w].data[8*offset+:8] != element_log[k].value[b]) begin
+            fits = 0;
+          end
+        end
+        if (!fits) break;
+        for (int b = 0; b < element_log[k].size; b++) begin
+          covered[element_log[k].pa[b]%LINE_BYTES] = 1'b1;
+        end
+        k++;
+      end
+      if (k == first && k < element_log.size()) begin
+        return $sformatf(
+            "write %0d to line %0h strobes %0h does not carry element %0d of insn %0d whole", w,
+            write_log[w].line, write_log[w].strb, element_log[k].element, element_log[k].insn);
+      end
+      if (k == first) begin
+        return $sformatf("write %0d to line %0h after every element was written", w,
+                         write_log[w].line);
+      end
+      if (covered != write_log[w].strb) begin
+        return $sformatf("write %0d to line %0h carries bytes of no element in it", w,
+                         write_log[w].line);
+      end
+      if (writes_of.exists(element_log[first].insn)) writes_of[element_log[first].insn]++;
+      else writes_of[element_log[first].insn] = 1;
+    end
+    if (k != element_log.size()) begin
+      return $sformatf("%0d of %0d store elements were never written whole",
+                       element_log.size() - k, element_log.size());
+    end
+    return "";
+  endfunction
+
+  task automatic test_strided_store_same_bytes();
+    int eew_logs[7];
+    longint strides[7];
+    bit overlap[7];
+    int writes_of[int];
+    string problem;
+    reset_model();
+    map_pages(0);
+    // vsse32.v and vsse64.v with stride 0, 1 and -1, and with a stride of one
+    // element, whose elements may share a write
+    eew_logs = '{2, 2, 3, 3, 3, 2, 3};
+    strides = '{0, 1, 0, 1, -1, 4, 8};
+    overlap = '{1, 1, 1, 1, 1, 0, 0};
+    foreach (strides[i]) begin
+      int per_reg;
+      per_reg = REGB >> eew_logs[i];
+      void'(make_strided(1, eew_logs[i], (per_reg >= 16) ? 1 : 16 / per_reg, 16, 0,
+                         SMALL_BASE + 9 * PAGE + longint'(i * 64'h100) + (strides[i] < 0 ? 64'h30 : 0),
+                         strides[i]));
+    end
+    run_test("strided_store_same_bytes");
+    problem = check_element_writes(writes_of);
+    require(problem == "", problem);
+    foreach (strides[i]) begin
+      int expected;
+      int got;
+      expected = overlap[i] ? 16 : 16 / ELEMS_PER_CYCLE;
+      got = writes_of.exists(i) ? writes_of[i] : 0;
+      require(got == expected, $sformatf("stride %0d at %0d bytes took %0d writes, %0d expected",
+                                         strides[i], 1 << eew_logs[i], got, expected));
+    end
+  endtask
+
+  // An indexed store whose elements write the same bytes still merges them
+  // into one write per batch of element addresses.
+  task automatic test_indexed_store_same_bytes();
+    longint unsigned targets[$];
+    longint unsigned line;
+    reset_model();
+    map_pages(0);
+    line = SMALL_BASE + 9 * PAGE + 64'h800;
+    for (int e = 0; e < REGB; e++) targets.push_back(line + 64'h8);
+    void'(make_indexed(1, 1, 2, 2, (REGB >= 64) ? 1 : 64 / REGB, 16, 0, line, targets));
+    run_test("indexed_store_same_bytes_merged");
+    require(st_writes == 16 / ELEMS_PER_CYCLE,
+            $sformatf("%0d writes, %0d expected", st_writes, 16 / ELEMS_PER_CYCLE));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2525,6 +2719,9 @@ module kok_vlsu_tb;
     test_shared_line_fault();
     test_shared_line_late_reader();
     test_shared_line_squash_release();
+    test_segment_store_split_faults();
+    test_strided_store_same_bytes();
+    test_indexed_store_same_bytes();
     // The reset and rate cases print their figures, so they run in a full run alone
     if (only_test == "") begin
       test_reset_mid_traffic(700);
