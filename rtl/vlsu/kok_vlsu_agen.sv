@@ -425,6 +425,7 @@ module kok_vlsu_agen
       .index_data      (mask_data),
       .start           (m_advance && m_element),
       .start_indexed   (m_uop.uop.mop[0]),
+      .start_store     (m_uop.uop.store),
       .start_eew       (m_uop.uop.dst_eew),
       .start_index_eew (m_uop.uop.src_eew),
       .start_base      (m_uop.uop.scalar),

@@ -25,6 +25,7 @@ module kok_vlsu_egen
     // MICRO-OP
     input logic               start,            // micro-op enters generation
     input logic               start_indexed,
+    input logic               start_store,
     input sew_e               start_eew,
     input sew_e               start_index_eew,
     input logic [   XLEN-1:0] start_base,
@@ -58,8 +59,13 @@ module kok_vlsu_egen
 
   localparam int unsigned E = ELEMS_PER_CYCLE;
   localparam int unsigned E_LOG = $clog2(E);
-  // A probe before the element, both parts of it, and a probe after it
-  localparam int unsigned SLOT_STEP = 4;
+  // Two probes before the element, both parts of it, and a probe after it
+  localparam int unsigned SLOT_FIRST_PAGE = 0;
+  localparam int unsigned SLOT_BEFORE = 1;
+  localparam int unsigned SLOT_HEAD_PART = 2;
+  localparam int unsigned SLOT_TAIL_PART = 3;
+  localparam int unsigned SLOT_AFTER = 4;
+  localparam int unsigned SLOT_STEP = 5;
   localparam int unsigned SLOTS = SLOT_STEP * E;
   localparam int unsigned LOCAL_W = REG_OFFSET_W + 1;
   localparam int unsigned GROUP_W = MAX_UOPS * PREG_W + UOP_IDX_W + 1;
@@ -345,6 +351,7 @@ module kok_vlsu_egen
   sew_e               b_eew;
   logic               b_walk;
   logic               b_probe;
+  logic               b_exclusive;  // parts of a request write disjoint bytes
   logic [        2:0] b_field;
   logic [        2:0] b_fields;
   logic [REG_OFFSET_W-1:0] b_reg_offset;
@@ -378,6 +385,7 @@ module kok_vlsu_egen
       logic                   own_later;  // segment starts on the page before the element
       logic                   own_split;  // element crosses a page
       logic                   segment_split;
+      logic                   probe_first;
       logic                   probe_before;
       logic                   probe_after;
       logic [XLEN-PAGE_OFFSET_W-1:0] page;
@@ -389,8 +397,9 @@ module kok_vlsu_egen
                                     : (LINE_OFFSET_W + 1)'(size);
 
       // Segment translation. A load field checks the page of the segment
-      // start and of the segment end as well as its own, and a store checks
-      // the second page of an element before its first part is written.
+      // start and of the segment end as well as its own. A store element
+      // that crosses a page has both pages checked, in order, before its
+      // first part is written.
       page_offset = {1'b0, b_va[i][PAGE_OFFSET_W-1:0]};
       field_offset = (PAGE_OFFSET_W + 1)'(b_field) << b_eew;
       segment_bytes = (PAGE_OFFSET_W + 1)'({1'b0, b_fields} + 4'd1) << b_eew;
@@ -398,37 +407,44 @@ module kok_vlsu_egen
       segment_offset = {1'b0, PAGE_OFFSET_W'(page_offset - field_offset)};
       own_split = (page_offset + (PAGE_OFFSET_W + 1)'(size)) > (PAGE_OFFSET_W + 1)'(1 << PAGE_OFFSET_W);
       segment_split = (segment_offset + segment_bytes) > (PAGE_OFFSET_W + 1)'(1 << PAGE_OFFSET_W);
+      // a walk takes one element per batch
+      probe_first = (i == 0) && b_walk && own_split;
       probe_before = b_probe ? own_later : b_walk && own_split;
       probe_after = b_probe && !own_later && segment_split && !own_split;
       page = b_va[i][XLEN-1:PAGE_OFFSET_W];
       probe_address = (b_probe && own_later)
           ? {page - 1'b1, segment_offset[PAGE_OFFSET_W-1:0]} : {page + 1'b1, PAGE_OFFSET_W'(0)};
 
-      b_parts[SLOT_STEP*i]   = b_left[SLOT_STEP*i] && probe_before;
-      b_parts[SLOT_STEP*i+1] = b_left[SLOT_STEP*i+1];
-      b_parts[SLOT_STEP*i+2] = b_left[SLOT_STEP*i+2] && batch_split[i];
-      b_parts[SLOT_STEP*i+3] = b_left[SLOT_STEP*i+3] && probe_after;
+      b_parts[SLOT_STEP*i+SLOT_FIRST_PAGE] = b_left[SLOT_STEP*i+SLOT_FIRST_PAGE] && probe_first;
+      b_parts[SLOT_STEP*i+SLOT_BEFORE]     = b_left[SLOT_STEP*i+SLOT_BEFORE] && probe_before;
+      b_parts[SLOT_STEP*i+SLOT_HEAD_PART]  = b_left[SLOT_STEP*i+SLOT_HEAD_PART];
+      b_parts[SLOT_STEP*i+SLOT_TAIL_PART]  = b_left[SLOT_STEP*i+SLOT_TAIL_PART] && batch_split[i];
+      b_parts[SLOT_STEP*i+SLOT_AFTER]      = b_left[SLOT_STEP*i+SLOT_AFTER] && probe_after;
       for (int unsigned q = 0; q < SLOT_STEP; q++) begin
         slot_element[SLOT_STEP*i+q] = b_cur + LOCAL_W'(i);
-        slot_probe[SLOT_STEP*i+q] = (q == 0 || q == 3);
+        slot_probe[SLOT_STEP*i+q] = (q != SLOT_HEAD_PART && q != SLOT_TAIL_PART);
         slot_piece[SLOT_STEP*i+q] = '0;
       end
-      slot_line[SLOT_STEP*i] = probe_address[XLEN-1:LINE_OFFSET_W];
-      slot_line[SLOT_STEP*i+1] = b_va[i][XLEN-1:LINE_OFFSET_W];
-      slot_line[SLOT_STEP*i+2] = b_va[i][XLEN-1:LINE_OFFSET_W] + 1'b1;
-      slot_line[SLOT_STEP*i+3] = probe_address[XLEN-1:LINE_OFFSET_W];
-      slot_address[SLOT_STEP*i] = probe_address;
-      slot_address[SLOT_STEP*i+1] = b_va[i];
-      slot_address[SLOT_STEP*i+2] = {slot_line[SLOT_STEP*i+2], {LINE_OFFSET_W{1'b0}}};
-      slot_address[SLOT_STEP*i+3] = probe_address;
-      slot_piece[SLOT_STEP*i+1] = '{
+      slot_line[SLOT_STEP*i+SLOT_FIRST_PAGE] = b_va[i][XLEN-1:LINE_OFFSET_W];
+      slot_line[SLOT_STEP*i+SLOT_BEFORE] = probe_address[XLEN-1:LINE_OFFSET_W];
+      slot_line[SLOT_STEP*i+SLOT_HEAD_PART] = b_va[i][XLEN-1:LINE_OFFSET_W];
+      slot_line[SLOT_STEP*i+SLOT_TAIL_PART] = b_va[i][XLEN-1:LINE_OFFSET_W] + 1'b1;
+      slot_line[SLOT_STEP*i+SLOT_AFTER] = probe_address[XLEN-1:LINE_OFFSET_W];
+      slot_address[SLOT_STEP*i+SLOT_FIRST_PAGE] = b_va[i];
+      slot_address[SLOT_STEP*i+SLOT_BEFORE] = probe_address;
+      slot_address[SLOT_STEP*i+SLOT_HEAD_PART] = b_va[i];
+      slot_address[SLOT_STEP*i+SLOT_TAIL_PART] = {
+        slot_line[SLOT_STEP*i+SLOT_TAIL_PART], {LINE_OFFSET_W{1'b0}}
+      };
+      slot_address[SLOT_STEP*i+SLOT_AFTER] = probe_address;
+      slot_piece[SLOT_STEP*i+SLOT_HEAD_PART] = '{
           valid: 1'b1,
           field: b_walk ? b_field : 3'd0,
           reg_offset: b_reg_offset + REG_OFFSET_W'(slot_element[SLOT_STEP*i] << b_eew),
           line_offset: b_va[i][LINE_OFFSET_W-1:0],
           length: 3'(first_length - 1'b1)
       };
-      slot_piece[SLOT_STEP*i+2] = '{
+      slot_piece[SLOT_STEP*i+SLOT_TAIL_PART] = '{
           valid: 1'b1,
           field: b_walk ? b_field : 3'd0,
           reg_offset: b_reg_offset + REG_OFFSET_W'(slot_element[SLOT_STEP*i] << b_eew)
@@ -436,6 +452,33 @@ module kok_vlsu_egen
           line_offset: '0,
           length: 3'((LINE_OFFSET_W + 1)'(size) - first_length - 1'b1)
       };
+    end
+  end
+
+  // BYTE CLASHES
+  // Every element of a store that is not indexed is written, also where
+  // elements meet on the same bytes, so a part that overlaps an earlier part
+  // of the batch starts a new request. The earlier part is either in the
+  // request or has already ended it, so line offsets alone decide. The
+  // compares use only the batch registers and stay off the head selection.
+  logic [SLOTS-1:0] clash;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      clash[s] = 1'b0;
+      for (int unsigned t = 0; t < s; t++) begin
+        logic [LINE_OFFSET_W:0] s_end;
+        logic [LINE_OFFSET_W:0] t_end;
+        s_end = (LINE_OFFSET_W + 1)'(slot_piece[s].line_offset)
+            + (LINE_OFFSET_W + 1)'(slot_piece[s].length);
+        t_end = (LINE_OFFSET_W + 1)'(slot_piece[t].line_offset)
+            + (LINE_OFFSET_W + 1)'(slot_piece[t].length);
+        if (!slot_probe[s] && !slot_probe[t] && b_parts[t]
+            && (LINE_OFFSET_W + 1)'(slot_piece[t].line_offset) <= s_end
+            && (LINE_OFFSET_W + 1)'(slot_piece[s].line_offset) <= t_end) begin
+          clash[s] = b_exclusive;
+        end
+      end
     end
   end
 
@@ -464,7 +507,8 @@ module kok_vlsu_egen
           head_one[s] = 1'b1;
           line_of_head = slot_line[s];
         end
-        if (!blocked && slot_line[s] == line_of_head && (slot_probe[s] || taken < PIECES)) begin
+        if (!blocked && !clash[s] && slot_line[s] == line_of_head
+            && (slot_probe[s] || taken < PIECES)) begin
           taken_parts[s] = 1'b1;
           if (!slot_probe[s]) begin
             head_pieces[taken] = slot_piece[s];
@@ -487,7 +531,7 @@ module kok_vlsu_egen
       if (head_one[s]) begin
         head_element = slot_element[s];
         head_address = slot_address[s];
-        head_after   = (s % SLOT_STEP) == 3;
+        head_after   = (s % SLOT_STEP) == SLOT_AFTER;
       end
     end
     for (int unsigned p = 0; p < PIECES; p++) begin
@@ -527,6 +571,7 @@ module kok_vlsu_egen
     if (start) begin
       b_walk       <= start_walk;
       b_probe      <= start_probe;
+      b_exclusive  <= start_store && !start_indexed;
       b_fields     <= start_fields;
       b_reg_offset <= start_reg_offset;
     end
