@@ -84,7 +84,7 @@ Strided and indexed accesses
 Element *i* of a strided access is at ``rs1 + i*rs2``, and of an indexed access at ``rs1 + index[i]``, with the index zero-extended from its EEW (``src_eew``). The element generator works on a batch of ``ELEMS_PER_CYCLE`` elements (four on the large build, one on the small one) in two stages:
 
 - The address stage adds the base to a precomputed stride multiple or to the index of each element in the batch. The running address of a strided access is carried from one micro-op to the next, so no multiply is needed. A micro-op that has no active element left stops making batches.
-- The coalescing stage splits every element that crosses a line into two parts and takes the parts in element order while they fall in the line of the first one, up to four. That is one line request, with one piece per part (register offset, line offset and length). The first part in another line ends the request, so the requests of one micro-op are in element order. Masked-off elements and elements outside ``vstart`` to ``vl`` make no part.
+- The coalescing stage splits every element that crosses a line into two parts and takes the parts in element order while they fall in the line of the first one, up to four. That is one line request, with one piece per part (register offset, line offset and length). The first part in another line ends the request, so the requests of one micro-op are in element order. In a store that is not indexed, a part that overlaps the bytes of an earlier part also ends the request, so every element of a strided store whose elements meet on the same bytes gets a write of its own. Masked-off elements and elements outside ``vstart`` to ``vl`` make no part.
 
 Only the head part of a request is translated, because every part of the request lies in its line. A part that crosses into another page is the head of its own request and is translated on its own.
 
@@ -118,9 +118,10 @@ both builds. Its active byte mask is taken relative to ``elem_base`` and each pi
 field and the register offset of the range. The range size is the sequencer's (``STORE_QUEUE`` / 2
 element parts), recomputed from the micro-op fields, so the running address can be carried from
 one range to the next with a shift of the stride. An element that crosses into the next page is
-preceded by a probe of that page, so a fault never leaves the first part of the faulting element
-already queued. Generation therefore stops exactly before the first faulting field, and no store
-piece needs trimming.
+preceded by a probe of its own first page and then by a probe of the next page, so a fault never
+leaves the first part of the faulting element already queued, and when both pages fault the first
+page's fault is the one reported. Generation therefore stops exactly before the first faulting
+field, and no store piece needs trimming.
 
 Indices of an indexed segment store come from ``psrc1``, entered at the byte of the range's first
 element. The drain writes every field register of a segment store into the segment images, a
@@ -210,6 +211,8 @@ Ordering rules
      - Written in program order, one write per line request, acknowledged in order
    * - Two elements of one ordered or unordered indexed store on the same bytes
      - Written in element order. When both fall in one request, the write carries the later element's bytes
+   * - Two elements of one strided store on the same bytes
+     - Written in element order, each in a write of its own
 
 We keep the youngest store queue index per filter line instead of a count of undrained stores. Writes are acknowledged in order, so the entry is free exactly when that store retires, and a load that waits for it has also waited for every older store to the line. The check is made when the load line is translated, because only then does the filter hold exactly the older stores. The store side compares the load send pointer with each store's mark every cycle and keeps the result once it holds, because the load tag ring can wrap past a mark while the store waits to drain.
 
@@ -355,6 +358,17 @@ The unit testbench (``make unit-vlsu``) offers the first micro-op of every test 
      - a store to a read-only page traps, and its squash comes 30 cycles after its commit, when
        micro-op 0 of the load behind it has taken a shared line and micro-op 1 is not yet offered.
        The squash must release that reader
+   * - ``segment_store_split_element_faults``
+     - unit-stride, strided and indexed segment stores whose field 0 has one byte on each of two
+       pages, for five pairs of mapped, page-faulting and access-faulting pages. The first page's
+       fault, with its own cause, must be reported whenever that page faults
+   * - ``strided_store_same_bytes``
+     - strided stores at EEW 32 and 64 with strides of 0, 1 and -1. Every element must reach
+       memory whole, in element order, in a write that holds no other element of the same bytes.
+       Strides of one element must still write four elements per line write on the large build
+   * - ``indexed_store_same_bytes_merged``
+     - an indexed store with every index the same, which must still merge four elements per write
+       on the large build
    * - ``reset_mid_traffic``, ``after_reset_at_*``
      - a reset at cycle 700 or 1500 of a random strided and indexed program, with memory and MMU answers in flight dropped, then a second random program from the first cycle after the reset
    * - ``unit_stride_load_rate``, ``unit_stride_store_rate``
@@ -394,7 +408,7 @@ Known limits
 - Only the directed test ``shared_line_released_by_squash`` releases a shared line by a squash. The random tests share about 180 lines each and release none, and no test steers a squash to the cycles just before or after a reader starts.
 - The load queue has grown past 600 lines. Its tag release would be the part to move into a module of its own.
 - The out-of-order path reads a micro-op only when all its lines have returned, and only while the in-order path has no line to read, so a micro-op whose lines trickle in still waits for the older ones.
-- Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle and scattered elements at one. A micro-op costs about two cycles beyond its requests.
+- Strided and indexed accesses make at most one line request per cycle. Four element addresses are generated per cycle, so elements that coalesce run at up to four per cycle, and scattered elements and strided store elements on the same bytes at one. A micro-op costs about two cycles beyond its requests.
 - The load request payload is held in flops, one entry per tag.
 - A load line that holds the first part of a faulting split element has been requested before the fault is found. Its bytes of that element are never written.
 - A fully masked strided or indexed micro-op still spends one cycle per batch of elements, and an indexed one still reads its index registers.
