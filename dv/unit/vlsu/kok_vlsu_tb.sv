@@ -2526,7 +2526,7 @@ module kok_vlsu_tb;
     int first_kind[5];
     int second_kind[5];
     insn_c insn;
-    insn_c brief_case;
+    insn_c both_faulting;
     longint unsigned targets[$];
     int expected_traps;
     reset_model();
@@ -2546,7 +2546,7 @@ module kok_vlsu_tb;
       split = pair[i] + PAGE - 1;
       // vsseg2e16.v at SEW 16, vl 4
       insn = make_segment(1, MOP_UNIT, 2, 1, 1, 4, 0, 0, split, 0, 0, no_targets);
-      if (i == 0) brief_case = insn;
+      if (i == 0) both_faulting = insn;
       // vssseg2e16.v with segment 0 split, and with segment 1 split after a
       // segment on a mapped page
       void'(make_segment(1, MOP_STRIDE, 2, 1, 1, 4, 0, 0, split, 64'h40, 0, no_targets));
@@ -2561,8 +2561,8 @@ module kok_vlsu_tb;
       expected_traps += 6;
     end
     run_test("segment_store_split_element_faults");
-    require(brief_case.stopped && brief_case.stop_element == 0
-            && brief_case.cause == CAUSE_STORE_ACCESS && brief_case.tval == 64'h1_0001_4fff,
+    require(both_faulting.stopped && both_faulting.stop_element == 0
+            && both_faulting.cause == CAUSE_STORE_ACCESS && both_faulting.tval == 64'h1_0001_4fff,
             "the model does not expect the first page's fault of the split element");
     require(traps == expected_traps, $sformatf("%0d traps, %0d expected", traps, expected_traps));
   endtask
@@ -2637,9 +2637,11 @@ module kok_vlsu_tb;
     overlap = '{1, 1, 1, 1, 1, 0, 0};
     foreach (strides[i]) begin
       int per_reg;
+      longint unsigned base;
       per_reg = REGB >> eew_logs[i];
-      void'(make_strided(1, eew_logs[i], (per_reg >= 16) ? 1 : 16 / per_reg, 16, 0,
-                         SMALL_BASE + 9 * PAGE + longint'(i * 64'h100) + (strides[i] < 0 ? 64'h30 : 0),
+      // a negative stride starts inside the line and walks down
+      base = SMALL_BASE + 9 * PAGE + longint'(i * 64'h100) + (strides[i] < 0 ? 64'h30 : 0);
+      void'(make_strided(1, eew_logs[i], (per_reg >= 16) ? 1 : 16 / per_reg, 16, 0, base,
                          strides[i]));
     end
     run_test("strided_store_same_bytes");
