@@ -94,8 +94,8 @@ Checks
    * - Traced allocations, hits and evictions equal counters 8, 5 and 9, and every traced eviction is classified as a tour
      - End of the run
      - Interface specification
-   * - Byte strobes set on all AXI writes lie between the bytes written by the model's vector stores counted once per instruction and counted once per element, so no stored byte is dropped or written twice beyond the merge of elements of one store to the same bytes that the interface allows (not checked in a run with ``--reset-at``)
-     - End of the run
+   * - Every byte carries as many strobes in completed AXI writes as the model's stores write it, once per active element. A byte that k elements of one indexed store write may carry 1 to k strobes, because the interface lets those elements merge. Writes answered with an error count as well, and the counts start again at a reset
+     - Every idle point and the end of the run
      - Model
    * - No AR or AW while a region named by ``--mark-no-memory`` is open
      - Every cycle

@@ -1,6 +1,7 @@
 #include "axi_memory.h"
 
 #include <algorithm>
+#include <cstdint>
 
 namespace kok {
 
@@ -13,6 +14,65 @@ std::string hex(uint64_t value) {
 }
 
 }  // namespace
+
+// WRITE ACCOUNTING
+void WriteLedger::start_instruction(bool indexed) {
+  indexed_ = indexed;
+  instruction_.clear();
+}
+
+void WriteLedger::expect(uint64_t address) {
+  Range& range = expected_[address];
+  bool again = !instruction_.insert(address).second;
+  if (!again || !indexed_) range.least++;
+  range.most++;
+}
+
+void WriteLedger::strobe(uint64_t address) { strobed_[address]++; }
+
+std::string WriteLedger::settle() {
+  uint64_t wrong = 0;
+  uint64_t first = UINT64_MAX;
+  Range first_range;
+  uint32_t first_seen = 0;
+  auto note = [&](uint64_t address, Range range, uint32_t seen) {
+    wrong++;
+    if (address < first) {
+      first = address;
+      first_range = range;
+      first_seen = seen;
+    }
+  };
+  for (auto& [address, range] : expected_) {
+    auto found = strobed_.find(address);
+    uint32_t seen = 0;
+    if (found != strobed_.end()) {
+      seen = found->second;
+      strobed_.erase(found);
+    }
+    if (seen < range.least || seen > range.most) note(address, range, seen);
+    else if (seen < range.most) bytes_merged_++;
+    bytes_checked_++;
+  }
+  for (auto& [address, seen] : strobed_) note(address, Range(), seen);
+  clear();
+  if (wrong == 0) return "";
+
+  std::string text = "AXI writes set the strobe of byte " + hex(first) + " " + std::to_string(first_seen) +
+                     " times, but the model's stores since the last idle point write it ";
+  if (first_range.least == first_range.most)
+    text += std::to_string(first_range.most) + " times";
+  else
+    text += std::to_string(first_range.least) + " to " + std::to_string(first_range.most) +
+            " times, as elements of an indexed store may merge";
+  return text + " (" + std::to_string(wrong) + " bytes differ)";
+}
+
+void WriteLedger::clear() {
+  expected_.clear();
+  instruction_.clear();
+  strobed_.clear();
+}
 
 AxiMemory::AxiMemory(const AxiConfig& config, SparseMemory& mem, std::mt19937_64& rng)
     : config_(config), mem_(mem), rng_(rng) {
@@ -33,6 +93,7 @@ void AxiMemory::reset() {
   out_.rdata.assign(config_.beat_bytes, 0);
   last_ = AxiRequest();
   last_out_ = AxiResponse();
+  ledger_.clear();
 }
 
 bool AxiMemory::write_outstanding(uint64_t line) const {
@@ -103,6 +164,8 @@ std::string AxiMemory::accept_beat(const Beat& beat, uint64_t cycle) {
     for (unsigned b = 0; b < w.data.size(); b++)
       if (w.strobe[b]) mem_.write8(w.address + b, w.data[b]);
   }
+  for (unsigned b = 0; b < w.strobe.size(); b++)
+    if (w.strobe[b]) ledger_.strobe(w.address + b);
   responses_.push_back({line, std::max(w.accepted_at + config_.latency, cycle + 1), error});
   writes_.pop_front();
   return "";

@@ -5,6 +5,8 @@
 #include <functional>
 #include <random>
 #include <string>
+#include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "sim_memory.h"
@@ -65,6 +67,38 @@ struct AxiCounts {
   uint64_t max_reads_in_flight = 0;
 };
 
+// Byte strobes of the unit's writes against the bytes that the model's
+// stores write, counted per physical byte between two idle points. A byte
+// that one store writes k times must carry k strobes, except that elements
+// of one indexed store to the same bytes of a line may merge, so such a byte
+// carries 1 to k strobes.
+class WriteLedger {
+ public:
+  void start_instruction(bool indexed);
+  void expect(uint64_t address);  // the model stores this byte
+  void strobe(uint64_t address);  // a completed write sets its strobe
+
+  // Compares every byte counted since the last call and starts again.
+  // Returns the first difference, or an empty string.
+  std::string settle();
+  void clear();
+
+  uint64_t bytes_checked() const { return bytes_checked_; }
+  uint64_t bytes_merged() const { return bytes_merged_; }  // fewer strobes than element writes
+
+ private:
+  struct Range {
+    uint32_t least = 0;
+    uint32_t most = 0;
+  };
+  bool indexed_ = false;
+  std::unordered_map<uint64_t, Range> expected_;
+  std::unordered_set<uint64_t> instruction_;  // bytes of the current instruction
+  std::unordered_map<uint64_t, uint32_t> strobed_;
+  uint64_t bytes_checked_ = 0;
+  uint64_t bytes_merged_ = 0;
+};
+
 class AxiMemory {
  public:
   static constexpr unsigned kLineBytes = 64;
@@ -84,6 +118,7 @@ class AxiMemory {
 
   bool idle() const { return reads_.empty() && writes_.empty() && responses_.empty() && early_beats_.empty(); }
   const AxiCounts& counts() const { return counts_; }
+  WriteLedger& ledger() { return ledger_; }
   unsigned reads_in_flight() const { return unsigned(reads_.size()); }
   bool writes_in_flight() const { return !writes_.empty() || !responses_.empty() || !early_beats_.empty(); }
 
@@ -143,6 +178,7 @@ class AxiMemory {
   AxiRequest last_;  // previous cycle, for stability checks
   AxiResponse last_out_;
   AxiCounts counts_;
+  WriteLedger ledger_;
   std::vector<ErrorRecord> errors_sent_;
 };
 

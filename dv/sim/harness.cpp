@@ -4,7 +4,6 @@
 #include <cinttypes>
 #include <climits>
 #include <cstdio>
-#include <unordered_set>
 
 #include "Vkok_vpu.h"
 #include "verilated.h"
@@ -129,7 +128,7 @@ class Harness::ModelView : public PhysMem {
   }
   void write8(uint64_t pa, uint8_t v) override {
     stored_bytes++;
-    if (instruction_bytes.insert(pa).second) distinct_bytes++;
+    harness_.axi_->ledger().expect(pa);
     if (harness_.poisoned(pa / AxiMemory::kLineBytes, 2, harness_.options_.write_error_rate)) {
       touched_error_line = true;
       return;
@@ -139,8 +138,6 @@ class Harness::ModelView : public PhysMem {
 
   bool touched_error_line = false;  // Spike's values no longer apply
   uint64_t stored_bytes = 0;        // bytes written by the model's vector stores
-  uint64_t distinct_bytes = 0;      // the same, counting each address once per instruction
-  std::unordered_set<uint64_t> instruction_bytes;  // addresses of the current instruction
   bool accessible(uint64_t pa) override { return mem_.accessible(pa); }
 
  private:
@@ -232,7 +229,6 @@ void Harness::restart() {
   model_->reset();
   model_view_->touched_error_line = false;
   model_view_->stored_bytes = 0;
-  model_view_->distinct_bytes = 0;
   axi_->reset();
   spike_regs_.assign(32, std::vector<uint8_t>(vlenb_, 0));
   spike_bytes_.clear();
@@ -712,7 +708,7 @@ void Harness::advance_player() {
     slot_.probe = true;
     slot_.payload = Dispatch{0x02208057u /* vadd.vv v0, v2, v1 */, 0, 0, 0, false, 0, 0, 0};
     slot_.epoch = epoch_;
-    model_view_->instruction_bytes.clear();
+    start_write_accounting(slot_.payload.insn);
     Response predicted = model_->execute(slot_.payload);
     pending_.push_back({SIZE_MAX, predicted, cycle_});
     invalidates_.push_back({0, true});
@@ -815,7 +811,7 @@ bool Harness::dispatch_event(size_t index) {
   Dispatch d{e.insn, e.rs1, e.rs2, e.vtype, e.vill, e.vl, e.vstart, e.vxrm};
   model_mmu_->set_satp(e.context.satp);
   model_mmu_->set_mode(e.context.priv, e.context.sum, e.context.mxr);
-  model_view_->instruction_bytes.clear();
+  start_write_accounting(d.insn);
   Response predicted = model_->execute(d);
   if (predicted.kind == RESP_DONE) region_indexed_elements_ += indexed_active;
   if (predicted.kind == RESP_DONE || predicted.kind == RESP_VL) region_load_bytes_ += load_bytes;
@@ -1029,6 +1025,7 @@ bool Harness::compare_idle_state(const char* why) {
   }
 #endif
   compares_++;
+  check_writes(where);
 
   // MEMORY AGAINST THE MODEL
   std::set<uint64_t> pages = dut_mem_.take_dirty();
@@ -1054,6 +1051,21 @@ bool Harness::compare_idle_state(const char* why) {
     }
   spike_bytes_.clear();
   return true;
+}
+
+// WRITE ACCOUNTING
+// The model's stores count the bytes each instruction writes. Elements of
+// an indexed store are told apart because they alone may merge.
+void Harness::start_write_accounting(uint32_t insn) {
+  bool store = (insn & 0x7f) == 0x27;
+  bool indexed = ((insn >> 26) & 1) == 1;
+  axi_->ledger().start_instruction(store && indexed);
+}
+
+// At an idle point every committed store has been written and acknowledged.
+void Harness::check_writes(const std::string& where) {
+  std::string error = axi_->ledger().settle();
+  if (!error.empty()) fail(where + ": " + error);
 }
 
 void Harness::read_counters() {
@@ -1085,6 +1097,8 @@ void Harness::print_stats() {
               flushes_, bus_errors_seen_);
   std::printf("stats: write strobes %" PRIu64 ", bytes stored by the program %" PRIu64 "\n",
               a.write_bytes - axi_base_.write_bytes, model_view_->stored_bytes);
+  std::printf("stats: write accounting checked %" PRIu64 " bytes, %" PRIu64 " of them merged within an indexed store\n",
+              axi_->ledger().bytes_checked(), axi_->ledger().bytes_merged());
   std::printf("stats: register compares %" PRIu64 ", %" PRIu64 " settled late, at most %" PRIu64 " cycles\n",
               compares_, settled_late_, settle_max_);
   std::printf("stats: tours NTNS %" PRIu64 " NTS %" PRIu64 " TNS %" PRIu64 " TS %" PRIu64 " open %zu reallocated %" PRIu64
@@ -1335,17 +1349,6 @@ int Harness::run() {
       if (counters_[c.index] != c.traced)
         fail(std::string("counter ") + kCounterNames[c.index] + " = " + std::to_string(counters_[c.index]) +
              ", trace port reported " + std::to_string(c.traced));
-    // Every stored byte goes out once with its strobe set, except that
-    // elements of one store to the same bytes of a line may be merged into
-    // one write. So the strobes lie between the bytes of the program's
-    // stores counted once per instruction and counted once per element.
-    // Writes abandoned by a reset are not counted.
-    uint64_t strobed = a.write_bytes - axi_base_.write_bytes;
-    if (!mid_reset_done_ &&
-        (strobed > model_view_->stored_bytes || strobed < model_view_->distinct_bytes))
-      fail("AXI writes set " + std::to_string(strobed) + " byte strobes, the stores of the program write " +
-           std::to_string(model_view_->distinct_bytes) + " distinct bytes and " +
-           std::to_string(model_view_->stored_bytes) + " bytes in all");
     uint64_t classified = tour_classes_[0] + tour_classes_[1] + tour_classes_[2] + tour_classes_[3];
     if (classified != trace_events_[2])
       fail(std::to_string(trace_events_[2]) + " evictions traced but " + std::to_string(classified) +

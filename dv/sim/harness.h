@@ -104,6 +104,8 @@ class Harness {
   // CHECKS
   void compare_model_with_spike(const Event& e, const Response& predicted);
   bool compare_idle_state(const char* where);
+  void start_write_accounting(uint32_t insn);
+  void check_writes(const std::string& where);
   bool memory_unresponded() const;
   void fail(const std::string& reason);
   bool stopped() const;
