@@ -441,6 +441,8 @@ Programs
      - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, two registers that share a line where the first has no request of its own (every element masked off, below ``vstart``, or the second past ``vl``), page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, a strided load that faults part way, and a first register that faults or is trimmed on the line it shares with the second. One run adds random MMU flushes, so translations miss in the middle of a group
    * - ``credit_stress``
      - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts. Each trap is followed in the log by loads, which the harness offers as wrong-path instructions while the trap is owed, so that loads are renamed and then squashed
+   * - ``split_fault``
+     - Unit-stride, strided and indexed segment stores, and segment loads, whose element is split across two pages that both fault, with the same cause and with different causes, from a nonzero ``vstart``, behind masked-off elements and behind a stored segment, with the unit-stride store of the same element for comparison
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rmem_<seed>``, ``rmemone_<seed>``
@@ -469,7 +471,7 @@ Spike is the reference wherever it defines the unit's outcome. It does not in fo
 
 Access faults come from physical holes. Spike has memory only from 0x80000000 to 0xFFFFFFFF, so the memory given to the model and to the walker must report the same holes through ``PhysMem::accessible``, or ``access_fault`` cannot match Spike.
 
-``misaligned``, ``unimplemented`` and ``whole_move_vill`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
+``misaligned``, ``unimplemented``, ``whole_move_vill`` and ``split_fault`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
 
 Programs of instructions beyond the implemented list run with ``--full-isa``, so the model executes them as RVV 1.0 defines them and the unit's illegal-instruction trap is the failure. ``kok_replay`` gets the same option for them. ``kok_sim --ref model`` does the same against the RTL.
 
