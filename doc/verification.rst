@@ -443,6 +443,10 @@ Programs
      - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts. Each trap is followed in the log by loads, which the harness offers as wrong-path instructions while the trap is owed, so that loads are renamed and then squashed
    * - ``split_fault``
      - Unit-stride, strided and indexed segment stores, and segment loads, whose element is split across two pages that both fault, with the same cause and with different causes, from a nonzero ``vstart``, behind masked-off elements and behind a stored segment, with the unit-stride store of the same element for comparison
+   * - ``store_overlap``
+     - Strided stores whose elements write the same bytes, with stride zero in ``x11`` and in ``x0`` at every EEW, at LMUL 1 and at VLMAX of larger groups, masked and unmasked, strided segments whose stride is below the segment size, and two stores of the same bytes back to back
+   * - ``store_overlap_odd``
+     - Strided stores and strided segments with strides of -1, 1, 2 and 3 bytes, so each element overwrites part of the one before, across a line and a 4 KiB page boundary, masked and unmasked
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rmem_<seed>``, ``rmemone_<seed>``
@@ -471,7 +475,7 @@ Spike is the reference wherever it defines the unit's outcome. It does not in fo
 
 Access faults come from physical holes. Spike has memory only from 0x80000000 to 0xFFFFFFFF, so the memory given to the model and to the walker must report the same holes through ``PhysMem::accessible``, or ``access_fault`` cannot match Spike.
 
-``misaligned``, ``unimplemented``, ``whole_move_vill`` and ``split_fault`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
+``misaligned``, ``unimplemented``, ``whole_move_vill``, ``split_fault`` and ``store_overlap_odd`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
 
 Programs of instructions beyond the implemented list run with ``--full-isa``, so the model executes them as RVV 1.0 defines them and the unit's illegal-instruction trap is the failure. ``kok_replay`` gets the same option for them. ``kok_sim --ref model`` does the same against the RTL.
 
