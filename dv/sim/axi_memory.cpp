@@ -58,10 +58,11 @@ std::string WriteLedger::settle() {
   clear();
   if (wrong == 0) return "";
 
-  std::string text = "AXI writes set the strobe of byte " + hex(first) + " " + std::to_string(first_seen) +
-                     " times, but the model's stores since the last idle point write it ";
+  auto times = [](uint32_t count) { return count == 1 ? std::string("once") : std::to_string(count) + " times"; };
+  std::string text = "AXI writes set the strobe of byte " + hex(first) + " " + times(first_seen) +
+                     ", but the model's stores since the last idle point write it ";
   if (first_range.least == first_range.most)
-    text += std::to_string(first_range.most) + " times";
+    text += times(first_range.most);
   else
     text += std::to_string(first_range.least) + " to " + std::to_string(first_range.most) +
             " times, as elements of an indexed store may merge";
