@@ -94,8 +94,8 @@ Checks
    * - Traced allocations, hits and evictions equal counters 8, 5 and 9, and every traced eviction is classified as a tour
      - End of the run
      - Interface specification
-   * - Byte strobes set on all AXI writes lie between the bytes written by the model's vector stores counted once per instruction and counted once per element, so no stored byte is dropped or written twice beyond the merge of elements of one store to the same bytes that the interface allows (not checked in a run with ``--reset-at``)
-     - End of the run
+   * - Every byte carries as many strobes in completed AXI writes as the model's stores write it, once per active element. A byte that k elements of one indexed store write may carry 1 to k strobes, because the interface lets those elements merge. Writes answered with an error count as well, and the counts start again at a reset
+     - Every idle point and the end of the run
      - Model
    * - No AR or AW while a region named by ``--mark-no-memory`` is open
      - Every cycle
@@ -465,6 +465,12 @@ Programs
      - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, two registers that share a line where the first has no request of its own (every element masked off, below ``vstart``, or the second past ``vl``), page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, a strided load that faults part way, and a first register that faults or is trimmed on the line it shares with the second. One run adds random MMU flushes, so translations miss in the middle of a group
    * - ``credit_stress``
      - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts. Each trap is followed in the log by loads, which the harness offers as wrong-path instructions while the trap is owed, so that loads are renamed and then squashed
+   * - ``split_fault``
+     - Unit-stride, strided and indexed segment stores, and segment loads, whose element is split across two pages that both fault, with the same cause and with different causes, from a nonzero ``vstart``, behind masked-off elements and behind a stored segment, with the unit-stride store of the same element for comparison
+   * - ``store_overlap``
+     - Strided stores whose elements write the same bytes, with stride zero in ``x11`` and in ``x0`` at every EEW, at LMUL 1 and at VLMAX of larger groups, masked and unmasked, strided segments whose stride is below the segment size, and two stores of the same bytes back to back
+   * - ``store_overlap_odd``
+     - Strided stores and strided segments with strides of -1, 1, 2 and 3 bytes, so each element overwrites part of the one before, across a line and a 4 KiB page boundary, masked and unmasked
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rmem_<seed>``, ``rmemone_<seed>``
@@ -493,7 +499,7 @@ Spike is the reference wherever it defines the unit's outcome. It does not in fo
 
 Access faults come from physical holes. Spike has memory only from 0x80000000 to 0xFFFFFFFF, so the memory given to the model and to the walker must report the same holes through ``PhysMem::accessible``, or ``access_fault`` cannot match Spike.
 
-``misaligned``, ``unimplemented`` and ``whole_move_vill`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
+``misaligned``, ``unimplemented``, ``whole_move_vill``, ``split_fault`` and ``store_overlap_odd`` need the model alone as reference, which ``tests.list`` requests with ``--ref model``. ``kok_replay --ref model`` accepts these differences from Spike and counts them, and stops comparing vector state with Spike after the first misaligned access or the first instruction that only Spike takes as illegal.
 
 Programs of instructions beyond the implemented list run with ``--full-isa``, so the model executes them as RVV 1.0 defines them and the unit's illegal-instruction trap is the failure. ``kok_replay`` gets the same option for them. ``kok_sim --ref model`` does the same against the RTL.
 
