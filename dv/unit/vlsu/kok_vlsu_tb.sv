@@ -1480,13 +1480,13 @@ module kok_vlsu_tb;
   string only_test;  // +test=NAME runs that case alone
   bit skipped;
 
-  task automatic run_test(string name);
+  task automatic run_test(string name, int reset_cycles = 3);
     longint unsigned start;
     bit finished;
     test_name = name;
     skipped = only_test != "" && only_test != name;
     if (skipped) return;
-    reset_dut(3);
+    reset_dut(reset_cycles);
     // the first micro-op is offered in the first cycle after reset
     present_next();
     n_uop_valid = uop_presented;
@@ -2476,6 +2476,114 @@ module kok_vlsu_tb;
             $sformatf("%0d traps and %0d shared lines released", traps, share_releases));
   endtask
 
+  // RESET WITH A HELD TRANSLATION
+  // A load misses the micro-TLB while the MMU holds mmu_req_ready low, and
+  // reset rises with the request still offered. Every handshake output must
+  // fall in that first cycle, before the clock edge that resets the unit.
+  task automatic test_reset_with_held_translation();
+    int waited;
+    int held;
+    int first_cycle_errors;
+    reset_model();
+    map_pages(0);
+    flush_percent = 0;
+    void'(make_insn(0, 3, 2, 2 * REGB / 8, 0, 0, SMALL_BASE + 64'h3010, 0));
+    test_name = "reset_with_held_translation";
+    if (only_test != "" && only_test != test_name) return;
+    reset_dut(3);
+    present_next();
+    n_uop_valid = uop_presented;
+    drive();
+    held = 0;
+    waited = 0;
+    while (held < 3 && waited < 200) begin
+      @(negedge clk);
+      step();
+      n_mmu_req_ready = 1'b0;
+      @(posedge clk);
+      #1;
+      drive();
+      waited++;
+      held = mmu_req_valid ? held + 1 : 0;
+    end
+    if (held < 3) fail("no MMU request held before the reset");
+    rst = 1'b1;
+    #1;
+    if (mmu_req_valid) fail("mmu_req_valid high in the first cycle of reset");
+    if (mmu_flush_ready) fail("mmu_flush_ready high in the first cycle of reset");
+    if (mem_uop.ready) fail("micro-op ready high in the first cycle of reset");
+    if (vrf.rd_valid || vrf.wr_valid) fail("register file request in the first cycle of reset");
+    if (lbuf.ld_valid || lbuf.st_valid) fail("line buffer request in the first cycle of reset");
+    first_cycle_errors = errors;
+    reset_model();
+    map_pages(0);
+    random_element_program(40);
+    errors = first_cycle_errors;
+    run_test(test_name);
+  endtask
+
+  // ONE-CYCLE RESET WITH SHARED LINES
+  // Unaligned unit-stride loads pass lines from one register to the next.
+  // Reset is held for exactly one clock edge while a micro-op claims a line
+  // that has not reached the queue yet, and a second program starts in the
+  // first cycle after it.
+  int reset_claims;  // claims of a line not yet arrived, sampled at a reset edge
+
+  always @(posedge clk) begin
+    if (rst && dut.u_ldq.share_claim && !dut.u_ldq.share_open && !dut.u_ldq.line_shares) begin
+      reset_claims++;
+    end
+  end
+
+  task automatic test_one_cycle_reset_with_shared_lines();
+    int waited;
+    bit found;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    min_latency = 4;
+    max_latency = 12;
+    for (int i = 0; i < 8; i++) begin
+      void'(make_insn(0, 3, 4, 4 * REGB / 8, 0, 0,
+                      SMALL_BASE + longint'(i) * 64'h400 + 64'h10 + longint'(8 * (i % 4)), 0));
+    end
+    test_name = "one_cycle_reset_with_shared_lines";
+    if (only_test != "" && only_test != test_name) return;
+    reset_dut(3);
+    present_next();
+    n_uop_valid = uop_presented;
+    drive();
+    found = 0;
+    waited = 0;
+    while (!found && waited < 2000) begin
+      @(negedge clk);
+      step();
+      @(posedge clk);
+      #1;
+      drive();
+      waited++;
+      found = dut.u_ldq.share_claim && !dut.u_ldq.share_open && !dut.u_ldq.line_shares;
+    end
+    if (!found) begin
+      $display("FAIL %s: no claim ahead of its line in %0d cycles", test_name, waited);
+      failed++;
+      return;
+    end
+    reset_claims = 0;
+    reset_model();
+    map_pages(0);
+    ready_percent = 100;
+    for (int i = 0; i < 4; i++) begin
+      void'(make_insn(0, 3, 4, 4 * REGB / 8, 0, 0, SMALL_BASE + longint'(i) * 64'h400 + 64'h2010,
+                      0));
+    end
+    random_element_program(40);
+    run_test(test_name, 1);
+    require(reset_claims == 1, $sformatf("%0d reset edges saw a pending claim, one expected",
+                                         reset_claims));
+    require(shared_lines > 0, "no line was shared after the reset");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2525,6 +2633,8 @@ module kok_vlsu_tb;
     test_shared_line_fault();
     test_shared_line_late_reader();
     test_shared_line_squash_release();
+    test_reset_with_held_translation();
+    test_one_cycle_reset_with_shared_lines();
     // The reset and rate cases print their figures, so they run in a full run alone
     if (only_test == "") begin
       test_reset_mid_traffic(700);
