@@ -133,7 +133,7 @@ module kok_vlsu_utlb
   assign flush = mmu_flush_valid && mmu_flush_ready;
   assign miss_ready = !rst && !busy && !mmu_flush_valid;
   assign take_miss = miss_valid && miss_ready;
-  assign mmu_req_valid = request_pending;
+  assign mmu_req_valid = !rst && request_pending;
   assign mmu_req_vpn = request_vpn;
   assign mmu_req_store = request_store;
   assign miss_event = take_miss;
