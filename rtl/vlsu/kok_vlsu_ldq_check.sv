@@ -35,6 +35,13 @@ module kok_vlsu_ldq_check
     input logic [LOAD_TAGS-1:0] tag_done
 );
 
+  // A property that samples the previous cycle is off in the first cycle
+  // after a reset, because that sample was taken before the reset edge
+  // cleared anything.
+  logic reset_before;
+
+  always_ff @(posedge clk) reset_before <= rst;
+
   // TAG RELEASE
   a_read_of_pending_tag :
   assert property (@(posedge clk) disable iff (rst) slot_rd_en |-> reads_left[slot_rd_tag] != '0);
@@ -72,7 +79,7 @@ module kok_vlsu_ldq_check
 
   // The line reaches the queue before the claim, with it, or one cycle later.
   a_claim_of_shared_line :
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst || reset_before) $past(
       share_claim
   ) && !$past(
       share_open || line_shares
