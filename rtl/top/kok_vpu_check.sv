@@ -1,4 +1,4 @@
-// Credit and release assertions across rename, the reorder buffer and issue.
+// Port, credit and release assertions across rename, the reorder buffer and issue.
 module kok_vpu_check
   import kok_pkg::*;
 (
@@ -6,10 +6,28 @@ module kok_vpu_check
     input logic                      rst,
     input logic                      status_busy,
     input logic [  ROB_CREDIT_W-1:0] rob_credit,
-    input logic [QUEUE_CREDIT_W-1:0] queue_credit  [QUEUES],
+    input logic [QUEUE_CREDIT_W-1:0] queue_credit   [QUEUES],
     input logic [     PHYS_REGS-1:0] free_regs,
-    input logic [     PHYS_REGS-1:0] issue_busy_now           // issue's OR before its register
+    input logic [     PHYS_REGS-1:0] issue_busy_now,           // issue's OR before its register
+    input logic                      dispatch_ready,
+    input logic                      resp_valid,
+    input logic                      mmu_req_valid,
+    input logic                      mmu_flush_ready,
+    input logic                      inval_ready,
+    input logic                      axi_awvalid,
+    input logic                      axi_wvalid,
+    input logic                      axi_bready,
+    input logic                      axi_arvalid,
+    input logic                      axi_rready
 );
+
+  // NO TRANSFER IN RESET
+  // The trace and bus error reports have no ready and may still show an
+  // event of the cycle before the reset, so they are left out.
+  a_no_handshake_in_reset :
+  assert property (@(posedge clk) rst |-> !(dispatch_ready || resp_valid || mmu_req_valid
+      || mmu_flush_ready || inval_ready || axi_awvalid || axi_wvalid || axi_bready
+      || axi_arvalid || axi_rready));
 
   // IDLE UNIT
   // Returns arrive a cycle after an entry leaves, so the counters are
@@ -50,11 +68,21 @@ module kok_vpu_check
 endmodule
 
 bind kok_vpu kok_vpu_check u_vpu_check (
-    .clk           (clk),
-    .rst           (rst),
-    .status_busy   (status_busy),
-    .rob_credit    (u_rename.rob_credit),
-    .queue_credit  (u_rename.queue_credit),
-    .free_regs     (u_rename.free_regs),
-    .issue_busy_now(u_issue.busy_now & ~u_issue.load_done_pregs)
+    .clk            (clk),
+    .rst            (rst),
+    .status_busy    (status_busy),
+    .rob_credit     (u_rename.rob_credit),
+    .queue_credit   (u_rename.queue_credit),
+    .free_regs      (u_rename.free_regs),
+    .issue_busy_now (u_issue.busy_now & ~u_issue.load_done_pregs),
+    .dispatch_ready (dispatch_ready),
+    .resp_valid     (resp_valid),
+    .mmu_req_valid  (mmu_req_valid),
+    .mmu_flush_ready(mmu_flush_ready),
+    .inval_ready    (inval_ready),
+    .axi_awvalid    (axi_awvalid),
+    .axi_wvalid     (axi_wvalid),
+    .axi_bready     (axi_bready),
+    .axi_arvalid    (axi_arvalid),
+    .axi_rready     (axi_rready)
 );
