@@ -21,6 +21,13 @@ module kok_lbuf_lines_check
     input logic [BUFFER_LINES-1:0] second_q
 );
 
+  // A property that samples the previous cycle is off in the first cycle
+  // after a reset, because that sample was taken before the reset edge
+  // cleared anything.
+  logic reset_before;
+
+  always_ff @(posedge clk) reset_before <= rst;
+
   logic duplicate;
 
   always_comb begin
@@ -51,7 +58,7 @@ module kok_lbuf_lines_check
   assert property (@(posedge clk) disable iff (rst) (first_q & second_q) == '0);
 
   a_victim_not_last_fill :
-  assert property (@(posedge clk) disable iff (rst) fill_take && $past(
+  assert property (@(posedge clk) disable iff (rst || reset_before) fill_take && $past(
       fill_take
   ) |-> victim_idx != $past(
       victim_idx

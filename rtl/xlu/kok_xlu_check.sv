@@ -19,6 +19,13 @@ module kok_xlu_check
     input logic                   done_valid
 );
 
+  // A property that samples the previous cycle is off in the first cycle
+  // after a reset, because that sample was taken before the reset edge
+  // cleared anything.
+  logic reset_before;
+
+  always_ff @(posedge clk) reset_before <= rst;
+
   // DISPATCH
   // The issue unit selects a micro-op only for an idle engine and sends its
   // beats at a fixed rate, so nothing here ever waits.
@@ -42,8 +49,10 @@ module kok_xlu_check
       write_grant |-> ##1 (net_wr_valid && !net_wr_beat) ##1 (net_wr_valid && net_wr_beat));
 
   a_write_granted :
-  assert property (@(posedge clk) disable iff (rst)
-      net_wr_valid && !net_wr_beat |-> $past(write_grant));
+  assert property (@(posedge clk) disable iff (rst || reset_before)
+      net_wr_valid && !net_wr_beat |-> $past(
+      write_grant
+  ));
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (rst) write_grant |=> !write_grant);

@@ -3,12 +3,12 @@ module kok_xlu_spread_check
   import kok_pkg::*;
   import kok_exec_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst,
+    input logic                           clk,
+    input logic                           rst,
     /* verilator lint_off UNUSEDSIGNAL */
-    input spread_cmd_t                 spread_cmd,
-    input pipe_cmd_t                   pipe_cmd       [INT_PIPES],
-    input pipe_cmd_t                   mac_cmd,
+    input spread_cmd_t                    spread_cmd,
+    input pipe_cmd_t                      pipe_cmd       [INT_PIPES],
+    input pipe_cmd_t                      mac_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [SPREAD_PIPES-1:0] operand_a_valid,
     input logic        [SPREAD_PIPES-1:0] operand_b_valid
@@ -20,6 +20,13 @@ module kok_xlu_spread_check
   logic [SPREAD_PIPES-1:0] spread_start;  // first read of a spread micro-op
   logic [SPREAD_PIPES-1:0] a_in_r;
   logic [SPREAD_PIPES-1:0] b_in_r;
+
+  // A property that samples the previous cycle is off in the first cycle
+  // after a reset, because that sample was taken before the reset edge
+  // cleared anything.
+  logic reset_before;
+
+  always_ff @(posedge clk) reset_before <= rst;
 
   assign cmds[PIPE_ALU] = pipe_cmd[PIPE_ALU];
   assign cmds[PIPE_FXP] = pipe_cmd[PIPE_FXP];
@@ -46,7 +53,9 @@ module kok_xlu_spread_check
         spread_start[p]);
 
     a_pipe_follows_read :
-    assert property (@(posedge clk) disable iff (rst) spread_start[p] |-> $past(read_for[p]));
+    assert property (@(posedge clk) disable iff (rst || reset_before) spread_start[p] |-> $past(
+        read_for[p]
+    ));
 
     // A spread operand is never also read from the banks by the pipe.
     a_no_bank_read_a :
@@ -58,10 +67,14 @@ module kok_xlu_spread_check
     // Each operand is offered exactly while the micro-op's beats are in X
     // or M1, which is when the lanes select it.
     a_operand_a_in_x :
-    assert property (@(posedge clk) disable iff (rst) operand_a_valid[p] == $past(a_in_r[p]));
+    assert property (@(posedge clk) disable iff (rst || reset_before) operand_a_valid[p] == $past(
+        a_in_r[p]
+    ));
 
     a_operand_b_in_x :
-    assert property (@(posedge clk) disable iff (rst) operand_b_valid[p] == $past(b_in_r[p]));
+    assert property (@(posedge clk) disable iff (rst || reset_before) operand_b_valid[p] == $past(
+        b_in_r[p]
+    ));
   end
 
   a_legal_shape :
