@@ -1967,6 +1967,33 @@ module kok_exec_tb;
     drain_and_sweep(phase);
   endtask
 
+  // ONE-CYCLE RESET
+  // Random traffic runs until a spread micro-op is in an integer pipe, and
+  // reset is then held for exactly one clock edge.
+  int unsigned spread_resets;  // reset edges that found a spread micro-op in a pipe
+
+  always @(posedge clk) begin
+    if (rst && (u_spread.u_spread_check.a_in_r != '0 || u_spread.u_spread_check.b_in_r != '0)) begin
+      spread_resets++;
+    end
+  end
+
+  task automatic reset_with_spread_in_pipe();
+    int unsigned waited = 0;
+    squash_per_mille = 0;
+    while (u_spread.u_spread_check.a_in_r == '0 && u_spread.u_spread_check.b_in_r == '0) begin
+      void'(gen_random());
+      step();
+      if (++waited > STALL_LIMIT) begin
+        error("no spread micro-op reached a pipe");
+        return;
+      end
+    end
+    spread_resets = 0;
+    reset_cluster(1);
+    if (spread_resets != 1) error($sformatf("%0d reset edges found a spread micro-op", spread_resets));
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed = 1;
@@ -2024,6 +2051,12 @@ module kok_exec_tb;
     reset_cluster(1 + $urandom % 4);
     run_random("after mid-traffic reset", instructions / 3, 1'b0);
     close_test("mid-traffic reset");
+
+    front_pct = 90;
+    mem_ready_pct = 60;
+    reset_with_spread_in_pipe();
+    run_random("after one-cycle reset", instructions / 6, 1'b0);
+    close_test("one-cycle reset with a spread micro-op in a pipe");
 
     $display("unit-exec: %0d data checks, %0d squashes, %0d instructions, %0d narrowing", checks,
              squashes, instr_count, narrow_instructions);
