@@ -108,6 +108,8 @@ Registers are read through ``dv/sim/kok_backdoor.sv``, which ``sim.mk`` compiles
 
 A response can arrive before the instruction has written its registers, but ``status_busy`` stays high until every accepted micro-op has written them, so the registers must equal the model's at every idle point, with no grace cycles.
 
+The top-level checker asserts that no valid or ready output of a handshake is high while ``rst`` is high (``a_no_handshake_in_reset``), which covers the first cycle of a reset, before its clock edge. A reset may last a single clock edge, so checker properties that sample the previous cycle at their start are disabled in the first cycle after a reset. Their sample was taken before the reset edge had cleared anything.
+
 Simulation time is the cycle number, so an assertion message of the design names the cycle. The first failed assertion ends the run with ``kok_sim: FAIL`` at that cycle. With ``+verilator+error+limit+N`` the run goes on past the first N-1 failed assertions, which is useful for seeing whether a failed assertion also corrupts data.
 
 Measured regions
@@ -502,9 +504,10 @@ unit's checker modules bound, started from random initial state
    * - ``unit-exec``
      - issue unit, lanes and cross-lane unit
      - chaining, every pipe busy, masked widening in one bank parity, then
-       a random mix at full rate, with backpressure and squashes, and
-       across a reset in mid-traffic, with every register write compared
-       with the model as it is written
+       a random mix at full rate, with backpressure and squashes, across a
+       reset in mid-traffic and across a one-cycle reset with a spread
+       micro-op in a pipe, with every register write compared with the model
+       as it is written
    * - ``unit-lanedp``
      - lane datapaths (adder, shifter, ALU, fixed point, multiply, divide)
      - the datapath operations at each SEW against ``lane_ref_pkg``
@@ -514,9 +517,10 @@ unit's checker modules bound, started from random initial state
        functions
    * - ``unit-vlsu``
      - load-store unit
-     - 44 directed and random tests, among them ordering against older
-       stores, faults, straddling elements, read errors and the unit-stride
-       rates
+     - 46 directed and random tests, among them ordering against older
+       stores, faults, straddling elements, read errors, a reset with an MMU
+       request held, a one-cycle reset with shared lines in flight and the
+       unit-stride rates
    * - ``unit-lbuf``
      - line buffer and AXI master, with its own memory model
      - bypass, hits, joins, races, evictions, the hot-table figures, errors,

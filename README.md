@@ -111,6 +111,7 @@ Weaknesses:
 - The register file banks (`kok_ram_2r1w`, flops on both builds) return the old word on a read of a row written in the same cycle. The execution-cluster testbench reads a row while rewriting it with the same data.
 - No test aims a squash at the cycles around the start of a shared line's second reader, and only the directed test `shared_line_released_by_squash` releases a shared line by a squash.
 - The load queue (`kok_vlsu_ldq`) is about 800 lines, past the 600-line guide for splitting a module.
+- `kok_sim` holds a reset in mid-traffic for 4 to 12 cycles, so a reset of a single clock edge under traffic runs only in the unit testbenches: `unit-vlsu` and `unit-exec` in their one-cycle reset cases, the divider of `unit-lanedp`, and the mid-traffic reset of `unit-exec`, which lasts 1 to 4 cycles by seed.
 - Every micro-op reaches the reorder buffer and the issue unit a cycle after rename, so responses come a cycle later (the step-mode `xlu_reduce` run takes 2.4% more cycles on the small build).
 - The lane index is a port tied off at the top, so each lane carries logic for any index in its v0 bit selects, element numbers and write-data slices. Its cost is not measured.
 - Segment stores walk one element part per cycle, and the send stage reads one piece per cycle from the segment images.
