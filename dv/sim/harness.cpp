@@ -297,7 +297,13 @@ void Harness::drive_inputs() {
   top_->resp_ready = resp_ready_;
 
   // MMU
-  mmu_req_ready_ = !in_reset_ && !mmu_busy_ && !chance(options_.backpressure);
+  // A request offered for the first time may be held back for a whole
+  // stall, like a response.
+  bool new_request = !in_reset_ && top_->mmu_req_valid && !held_.mmu;
+  if (in_reset_) mmu_stall_until_ = 0;
+  if (new_request && options_.mmu_stall_cycles > 0 && chance(options_.mmu_stall_rate))
+    mmu_stall_until_ = cycle_ + options_.mmu_stall_cycles;
+  mmu_req_ready_ = !in_reset_ && !mmu_busy_ && cycle_ >= mmu_stall_until_ && !chance(options_.backpressure);
   top_->mmu_req_ready = mmu_req_ready_;
   bool answer = !in_reset_ && mmu_busy_ && cycle_ >= mmu_answer_at_;
   top_->mmu_resp_valid = answer;
@@ -439,13 +445,33 @@ void Harness::sample_and_clock() {
 }
 
 void Harness::check_reset_outputs() {
-  // Outputs settle at the first edge with reset high.
-  if (cycle_ == reset_started_) return;
+  // The trace and bus error pulses have no ready, and in the first cycle of
+  // a reset they may still report an event of the cycle before it, so only
+  // they are left out of that cycle.
   const Sample& s = s_;
   const AxiRequest& a = s.axi;
-  if (s.dispatch_ready || s.inval_ready || top_->resp_valid || s.mmu_req_valid || top_->mmu_flush_ready ||
-      a.awvalid || a.wvalid || a.bready || a.arvalid || a.rready || top_->trace_valid || s.bus_error_valid)
-    fail("a valid or ready output is high during reset");
+  bool first = cycle_ == reset_started_;
+  struct {
+    const char* name;
+    bool high;
+  } outputs[] = {{"dispatch_ready", s.dispatch_ready},
+                 {"resp_valid", s.resp_valid},
+                 {"mmu_req_valid", s.mmu_req_valid},
+                 {"mmu_flush_ready", top_->mmu_flush_ready != 0},
+                 {"inval_ready", s.inval_ready},
+                 {"axi_awvalid", a.awvalid},
+                 {"axi_wvalid", a.wvalid},
+                 {"axi_bready", a.bready},
+                 {"axi_arvalid", a.arvalid},
+                 {"axi_rready", a.rready},
+                 {"trace_valid", !first && top_->trace_valid != 0},
+                 {"bus_error_valid", !first && s.bus_error_valid}};
+  std::string high;
+  for (auto& output : outputs)
+    if (output.high) high += (high.empty() ? "" : ", ") + std::string(output.name);
+  if (!high.empty())
+    fail(high + " high in cycle " + std::to_string(cycle_ - reset_started_ + 1) + " of the reset raised at cycle " +
+         std::to_string(reset_started_));
 }
 
 void Harness::process_transfers() {
@@ -1255,21 +1281,29 @@ int Harness::run() {
       in_reset_ = false;
       reset_released_ = cycle_;
     }
-    if (!in_reset_ && !mid_reset_done_ && options_.reset_at >= 0 && cycle_ == uint64_t(options_.reset_at)) {
+    // With --reset-on-mmu-hold the reset waits from its cycle for an MMU
+    // request that was offered and refused in the cycle before.
+    bool reset_due = !in_reset_ && !mid_reset_done_ && options_.reset_at >= 0 &&
+                     (options_.reset_on_mmu_hold ? cycle_ >= uint64_t(options_.reset_at) && held_.mmu
+                                                 : cycle_ == uint64_t(options_.reset_at));
+    if (reset_due) {
       mid_reset_done_ = true;
 
       // A reset meant for mid-traffic that finds the unit idle tests nothing.
       bool reads_or_writes = !axi_->idle();
       bool busy = !unit_idle() || last_stores_pending_ || last_loads_pending_;
-      std::printf("reset raised at cycle %" PRIu64 " with %s\n", cycle_,
+      unsigned length = options_.reset_cycles > 0 ? options_.reset_cycles
+                                                  : 4 + std::uniform_int_distribution<unsigned>(0, 8)(rng_);
+      std::printf("reset raised at cycle %" PRIu64 " for %u cycles with %s%s\n", cycle_, length,
                   reads_or_writes ? "AXI transactions outstanding"
                   : busy          ? "the unit busy and no AXI transaction outstanding"
-                                  : "the unit idle");
+                                  : "the unit idle",
+                  held_.mmu ? " and an MMU request held" : "");
       if (!reads_or_writes && !busy)
         fail("reset at cycle " + std::to_string(cycle_) + " found the unit idle, not in mid-traffic");
       in_reset_ = true;
       reset_started_ = cycle_;
-      reset_until_ = cycle_ + 4 + std::uniform_int_distribution<unsigned>(0, 8)(rng_);
+      reset_until_ = cycle_ + length;
       restart();
     }
 

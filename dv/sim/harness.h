@@ -36,6 +36,10 @@ struct Options {
   double write_error_rate = 0.0;
   double flush_rate = 0.0;
   int64_t reset_at = -1;
+  unsigned reset_cycles = 0;       // length of the --reset-at reset, 0 for 4 to 12 at random
+  bool reset_on_mmu_hold = false;  // that reset waits for an MMU request held by the harness
+  double mmu_stall_rate = 0.0;     // share of MMU requests held back on arrival
+  unsigned mmu_stall_cycles = 0;
   bool stats = false;
   bool wrong_path = true;
   bool keep_going = false;  // report every error, not only the first
@@ -179,6 +183,7 @@ class Harness {
   bool resp_ready_ = false;
   uint64_t resp_stall_until_ = 0;  // resp_ready held low before this cycle
   bool mmu_req_ready_ = false;
+  uint64_t mmu_stall_until_ = 0;  // mmu_req_ready held low before this cycle
   unsigned counter_index_ = 7;  // CNT_JOINS, sampled every cycle for the regions
 
   // reset

@@ -12,7 +12,8 @@ void usage() {
   std::printf(
       "usage: kok_sim --elf F --commits F [--l2-latency N] [--backpressure P] [--seed S]\n"
       "               [--mode step|stream] [--ref both|model] [--mem BASE:SIZE]\n               [--max-cycles N] [--rerr-rate P] [--werr-rate P]\n"
-      "               [--flush-rate P] [--reset-at CYCLE] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-exec N:C] [--mark-max-of N:M]\n               [--mark-max-exec-of N:M]\n"
+      "               [--flush-rate P] [--reset-at CYCLE] [--reset-cycles N] [--reset-on-mmu-hold]\n"
+      "               [--mmu-stall P:N] [--no-wrong-path] [--keep-going]\n               [--full-isa] [--mark-max-cycles N:C] [--mark-max-exec N:C] [--mark-max-of N:M]\n               [--mark-max-exec-of N:M]\n"
       "               [--mark-min-read N:F] [--mark-gather N:L[:S]] [--mark-hit-rate N:F] [--mark-no-memory N]\n               [--mark-memory N]"
       " [--resp-stall P:N] [--scalar-wait]\n"
       "               [--vcd F] [--stats] [+verilator+...]\n");
@@ -65,6 +66,10 @@ int main(int argc, char** argv) {
       options.scalar_wait = true;
       continue;
     }
+    if (name == "--reset-on-mmu-hold") {
+      options.reset_on_mmu_hold = true;
+      continue;
+    }
     if (name == "--full-isa") {
       options.full_isa = true;
       continue;
@@ -97,6 +102,12 @@ int main(int argc, char** argv) {
       ok = colon != nullptr && probability(std::string(value, colon).c_str(), options.resp_stall_rate) &&
            number(colon + 1, n) && n >= 1 && n <= 100000;
       options.resp_stall_cycles = unsigned(n);
+    } else if (name == "--mmu-stall") {
+      // P:N, the share of MMU requests held and the cycles each is held
+      const char* colon = std::strchr(value, ':');
+      ok = colon != nullptr && probability(std::string(value, colon).c_str(), options.mmu_stall_rate) &&
+           number(colon + 1, n) && n >= 1 && n <= 100000;
+      options.mmu_stall_cycles = unsigned(n);
     } else if (name == "--seed") {
       ok = number(value, options.seed);
     } else if (name == "--mode") {
@@ -173,6 +184,9 @@ int main(int argc, char** argv) {
     } else if (name == "--reset-at") {
       ok = number(value, n);
       options.reset_at = int64_t(n);
+    } else if (name == "--reset-cycles") {
+      ok = number(value, n) && n >= 1 && n <= 1000;
+      options.reset_cycles = unsigned(n);
     } else {
       std::printf("kok_sim: FAIL unknown option %s\n", name.c_str());
       usage();
@@ -186,6 +200,11 @@ int main(int argc, char** argv) {
   if (options.elf.empty() || options.commits.empty()) {
     std::printf("kok_sim: FAIL --elf and --commits are required\n");
     usage();
+    return 2;
+  }
+
+  if ((options.reset_cycles > 0 || options.reset_on_mmu_hold) && options.reset_at < 0) {
+    std::printf("kok_sim: FAIL --reset-cycles and --reset-on-mmu-hold need --reset-at\n");
     return 2;
   }
 
