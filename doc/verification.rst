@@ -32,7 +32,9 @@ The harness follows the core's rules of the interface specification:
 - Before a vector memory instruction whose ``satp``, privilege mode, SUM or MXR differs from the MMU's, and after ``sfence.vma``, the harness waits until the unit is idle and sends a flush.
 - A read of ``vxsat`` or ``vcsr`` by the core waits for every older response, and the value Spike read must equal the OR of the ``resp_vxsat`` bits since the last write of ``vxsat``.
 
-Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0, an ``inval_all`` request and an MMU flush are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start. The probe is offered again after this reset. The run fails if the program ends before that cycle, or if the unit is idle at that cycle with no AXI transaction outstanding, because such a reset would not be in mid-traffic. The cycle is printed with what was outstanding.
+Reset is held for eight cycles at the start. A ``vadd.vv`` with ``vl`` = 0, an ``inval_all`` request and an MMU flush are offered from the first cycle after reset, so each is taken in the first cycle its port allows. The probe must get ``RESP_DONE``. With ``--reset-at``, reset is raised again at that cycle for 4 to 12 cycles, memory is reloaded, the model is reset, and the program runs again from the start. The probe is offered again after this reset. The run fails if the program ends before that cycle, or if the unit is idle at that cycle with no AXI transaction outstanding, because such a reset would not be in mid-traffic. The cycle is printed with what was outstanding. ``--reset-cycles`` sets the length of this reset, down to a single cycle, because the interface sets no minimum. With ``--reset-on-mmu-hold`` the reset waits from its cycle until an MMU request has been offered and refused in the cycle before, so reset meets a held request.
+
+In every cycle with ``rst`` high, the first included, no handshake valid or ready output may be high (``dispatch_ready``, ``resp_valid``, ``mmu_req_valid``, ``mmu_flush_ready``, ``inval_ready`` and the AXI valids and readies). ``trace_valid`` and ``bus_error_valid`` have no ready and may still report an event of the cycle before the reset, so they are checked from the second cycle of a reset on.
 
 Checks
 ~~~~~~
@@ -176,6 +178,15 @@ Options
    * - ``--reset-at N``
      - none
      - Reset again at cycle N and rerun the program
+   * - ``--reset-cycles N``
+     - 4 to 12
+     - Length of the reset of ``--reset-at``, from 1
+   * - ``--reset-on-mmu-hold``
+     - off
+     - The reset of ``--reset-at`` waits for an MMU request that the harness holds
+   * - ``--mmu-stall P:N``
+     - none
+     - Hold ``mmu_req_ready`` low for N cycles after a fraction P of the MMU requests are first offered
    * - ``--no-wrong-path``
      - off
      - Offer no younger instructions after a trap
@@ -453,7 +464,7 @@ Random programs
 
 ``dv/tests/gen/random_program.py`` writes ``tests/rand_<seed>.S`` for seeds 1 to 8. Each program starts from loaded registers and a random mask in v0 and runs 400 steps drawn from ``vsetvli`` and ``vsetivli`` with random SEW, LMUL, policies and AVL, every implemented arithmetic form, merges and moves, ``vmv.x.s`` feeding the scalar operands, and loads and stores of random EEW at element-aligned offsets in a 32 KiB region, about a third of them masked. Register groups are drawn at random among the aligned ones, so sources and destinations overlap often. About 2% of groups are deliberately unaligned and must trap.
 
-With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves), ``narrow`` (the narrowing shifts and clips in every form with ``vxrm`` writes and ``vxsat`` reads, with the destination on the lowest wide register in about one case in seven and on a higher one, which must trap, in one in twenty) or ``wholemove`` (``vmv1r.v`` to ``vmv8r.v`` between aligned groups, mixed with the implemented arithmetic, with an occasional misaligned destination). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu``, ``saturate`` and ``wholemove`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate.
+With ``--classes``, ``random_program.py`` writes ``tests/rgen_<class>_<seed>.S``, 300 steps drawn mostly from one arithmetic class: ``alu`` (the implemented arithmetic, merges and moves), ``fixed``, ``mul``, ``div``, ``widen`` (widening, narrowing and extension), ``mask`` (compares, carries, mask logic, ``vid`` and ``vmv.s.x``) ``xlu`` (reductions, mask prefix operations, slides, compress, gathers and whole-register moves), ``narrow`` (the narrowing shifts and clips in every form with ``vxrm`` writes and ``vxsat`` reads, with the destination on the lowest wide register in about one case in seven and on a higher one, which must trap, in one in twenty) or ``wholemove`` (``vmv1r.v`` to ``vmv8r.v`` between aligned groups, mixed with the implemented arithmetic, with an occasional misaligned destination). ``saturate`` draws only the single-width fixed-point operations, which are all implemented, together with ``vxrm`` and ``vcsr`` writes, ``vxsat`` and ``vcsr`` reads, and a new mask copied into v0 about once in twenty steps. ``vl`` is 0, 1, VLMAX-1 or VLMAX four times in five, and random otherwise. A quarter of the ``vrgather.vx`` indices and ``vslidedown.vx`` offsets are the whole 64-bit scalar, so they lie past VLMAX. ``rgen_xlu_1`` runs a second time under response stalls. Unit-stride loads and stores and ``vmv.x.s`` keep the values moving. The ``fixed`` class also writes ``vxrm`` and reads ``vxsat``, which the harness checks against the OR of ``resp_vxsat``. Every class but ``alu``, ``saturate`` and ``wholemove`` runs with ``--full-isa``. Seeds 1 to 3 of ``saturate`` draw every ``vxrm`` value, every legal SEW and LMUL pair, masked and unmasked forms, and instructions that saturate. ``pressure`` keeps LMUL at 4 or 8 and draws long-latency work that fills the arithmetic queue (widening multiplies and multiply-adds from LMUL 4, ``vsmul``, saturating adds, compares, remainders and single-width multiplies) between whole-register stores.
 
 ``dv/tests/gen/random_memory.py`` writes ``tests/rmem_<seed>.S`` for seeds 1 to 4. Each program runs 300 steps over a 64 KiB scratch area drawn from random ``vtype`` and AVL, unit-stride, strided and indexed accesses of every EEW with one to eight fields (about one in ten strided or indexed accesses for each field count from 2 to 8), whole-register accesses (some with ``vill`` set), mask loads and stores, fault-only-first loads, loads and stores that run into the page with A clear, scalar stores into the scratch area, new masks and nonzero ``vstart``. Indices are loaded at their own EEW and EMUL and kept element-aligned. With ``--one-field`` the same draws are made but every access has one field, which gives ``tests/rmemone_<seed>.S`` for seeds 1 to 4. They run without ``--full-isa``, because every access they draw is implemented.
 

@@ -44,7 +44,7 @@ FIXED = ["vsaddu", "vsadd", "vssubu", "vssub", "vssrl", "vssra", "vaaddu", "vaad
 MULTIPLY = ["vmul", "vmulh", "vmulhu", "vmulhsu", "vmacc", "vnmsac", "vmadd", "vnmsub"]
 DIVIDE = ["vdivu", "vdiv", "vremu", "vrem"]
 CLASSES = ["alu", "fixed", "saturate", "mul", "div", "widen", "extend", "mask", "xlu", "narrow",
-           "wholemove"]
+           "wholemove", "pressure"]
 SCRATCH_BYTES = 0x8000
 
 
@@ -80,7 +80,10 @@ class Generator:
 
     def set_vtype(self):
         self.sew = self.rng.choice(SEWS)
-        self.lmul = self.rng.choice(self.legal_lmuls(self.sew))
+        if "pressure" in self.classes:
+            self.lmul = self.rng.choice(["m4", "m8"])
+        else:
+            self.lmul = self.rng.choice(self.legal_lmuls(self.sew))
         tail = self.rng.choice(["tu", "ta"])
         mask = self.rng.choice(["mu", "ma"])
         vtype = f"e{self.sew}, {self.lmul}, {tail}, {mask}"
@@ -265,6 +268,37 @@ class Generator:
             vd = rng.randrange(1, 32 - count)
         self.emit(f"vmv{count}r.v v{vd}, v{vs2}")
 
+    # Long-latency work on large groups that keeps the arithmetic queue
+    # full: widening multiplies and multiply-adds from LMUL 4, vsmul,
+    # saturating adds, compares and remainders, between whole-register stores
+    def pressure_step(self):
+        rng = self.rng
+        lmul = LMUL_LOG2[self.lmul]
+        pick = rng.random()
+        if pick < 0.15:
+            count = rng.choice([1, 2, 4, 8])
+            offset = rng.randrange(0, SCRATCH_BYTES - 8192, 64)
+            self.emit(f"li t2, {offset}")
+            self.emit("add t2, t2, s2")
+            self.emit(f"vs{count}r.v v{rng.randrange(0, 32, count)}, (t2)")
+        elif pick < 0.45 and self.sew <= 32 and lmul <= 2:
+            vd = self.group(lmul + 1)
+            vs2 = self.group(lmul, allow_v0=True)
+            suffix = self.mask_suffix(vd)
+            if rng.random() < 0.5:
+                name = rng.choice(["vwmulu", "vwmul", "vwmulsu"])
+                self.emit(f"{name}.vv v{vd}, v{vs2}, v{self.group(lmul, allow_v0=True)}{suffix}")
+            else:
+                self.emit(f"{rng.choice(WIDEN_MACC)}.vv v{vd}, v{vs2}, v{self.group(lmul, allow_v0=True)}{suffix}")
+        elif pick < 0.6:
+            self.binary_from(["vsmul", "vsadd", "vsaddu"])
+        elif pick < 0.75:
+            self.full_step_kind(1)
+        elif pick < 0.85:
+            self.binary_from(["vrem", "vremu"])
+        else:
+            self.binary_from(["vmul", "vmacc", "vmadd"])
+
     def mask_step(self):
         rng = self.rng
         lmul = LMUL_LOG2[self.lmul]
@@ -304,6 +338,8 @@ class Generator:
             self.narrow_step()
         elif name == "wholemove":
             self.whole_move_step()
+        elif name == "pressure":
+            self.pressure_step()
         elif name == "xlu":
             # reductions, mask prefix ops, slides and compress, gathers, moves
             self.full_step_kind(self.rng.choice([6, 8, 9, 10, 11]))
