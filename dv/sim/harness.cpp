@@ -1294,7 +1294,8 @@ int Harness::run() {
       bool busy = !unit_idle() || last_stores_pending_ || last_loads_pending_;
       unsigned length = options_.reset_cycles > 0 ? options_.reset_cycles
                                                   : 4 + std::uniform_int_distribution<unsigned>(0, 8)(rng_);
-      std::printf("reset raised at cycle %" PRIu64 " for %u cycles with %s%s\n", cycle_, length,
+      std::printf("reset raised at cycle %" PRIu64 " for %u %s with %s%s\n", cycle_, length,
+                  length == 1 ? "cycle" : "cycles",
                   reads_or_writes ? "AXI transactions outstanding"
                   : busy          ? "the unit busy and no AXI transaction outstanding"
                                   : "the unit idle",
