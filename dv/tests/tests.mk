@@ -20,7 +20,7 @@ TESTS_RANDOM := $(addprefix rand_,$(TESTS_RANDOM_SEEDS))
 TESTS_RANDOM += rgen_alu_1 rgen_alu_2 rgen_alu_3 rgen_fixed_1 rgen_fixed_2 rgen_mul_1 rgen_div_1 \
   rgen_widen_1 rgen_mask_1 rgen_xlu_1 rgen_mul_2 rgen_div_2 rgen_widen_2 rgen_mask_2 rgen_xlu_2 \
   rgen_extend_1 rgen_extend_2 rgen_saturate_1 rgen_saturate_2 rgen_saturate_3 \
-  rgen_narrow_1 rgen_narrow_2 rgen_wholemove_1 rgen_wholemove_2
+  rgen_narrow_1 rgen_narrow_2 rgen_wholemove_1 rgen_wholemove_2 rgen_pressure_10
 # Random memory streams of every access form, named rmem_<seed>
 TESTS_RANDOM += rmem_1 rmem_2 rmem_3 rmem_4
 # The same with one field, named rmemone_<seed>
