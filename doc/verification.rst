@@ -452,6 +452,10 @@ Programs
      - Unit-stride loads of every EEW at LMUL 8 from line-aligned and unaligned bases, each read at once, loads that write a group an older add still reads and that overwrite each other, LMUL 4 and 2 loads back to back, strided loads with strides below, at and across a line and negative, a store and loads of its bytes in flight together, two registers that share a line where the first has no request of its own (every element masked off, below ``vstart``, or the second past ``vl``), page faults in the fifth and third register of an LMUL 8 group (unmasked and masked), a fault-only-first load trimmed in the middle of a group, a strided load that faults part way, and a first register that faults or is trimmed on the line it shares with the second. One run adds random MMU flushes, so translations miss in the middle of a group
    * - ``credit_stress``
      - Dependent LMUL 8 add, multiply and subtract chains and cross-lane bursts (gather, slides, reduction, compress, ``vmv.x.s``) that fill the reorder buffer and the queues, and illegal instructions, a load page fault and a store page fault right behind such bursts. Each trap is followed in the log by loads, which the harness offers as wrong-path instructions while the trap is owed, so that loads are renamed and then squashed
+   * - ``mmu_reset``
+     - Loads and stores that each start on a new 4 KiB page, so nearly every instruction requests a translation, run with every MMU request held for 20 cycles and a reset raised while one is held
+   * - ``shared_lines_reset``
+     - Unit-stride loads at LMUL 8 whose registers share lines with the next, in a measured region so that the timing hardly depends on the seed, run with a one-cycle reset at a cycle in which a register claims a shared line at seed 1 (cycle 646 on the small build and 657 on the large one)
    * - ``rgen_<class>_<seed>``
      - Random arithmetic streams by class, see below
    * - ``rmem_<seed>``, ``rmemone_<seed>``
