@@ -112,7 +112,12 @@ Weaknesses:
 - The register file banks (`kok_ram_2r1w`, flops on both builds) return the old word on a read of a row written in the same cycle. The execution-cluster testbench reads a row while rewriting it with the same data.
 - No test aims a squash at the cycles around the start of a shared line's second reader, and only the directed test `shared_line_released_by_squash` releases a shared line by a squash.
 - The load queue (`kok_vlsu_ldq`) is about 800 lines, past the 600-line guide for splitting a module.
-- `kok_sim` holds a reset in mid-traffic for 4 to 12 cycles, so a reset of a single clock edge under traffic runs only in the unit testbenches: `unit-vlsu` and `unit-exec` in their one-cycle reset cases, the divider of `unit-lanedp`, and the mid-traffic reset of `unit-exec`, which lasts 1 to 4 cycles by seed.
+- The top-level one-cycle reset of `shared_lines_reset` is aimed at a cycle in which a register claims a shared line, found at seed 1, because no port shows a claim. A change of timing can make it miss the claim and still pass. The `unit-vlsu` case `one_cycle_reset_with_shared_lines` checks that its reset meets a claim.
+- `rgen_pressure_10` fires the old starvation fault only on the large build at seed 1. The `unit-exec` guard checks, which read the queue's internal flags, are the deterministic test of the guards, and the multiply queue's guard fix is backed by reasoning alone, because no test failed on its old form.
+- A squash that withdraws a refused register read is exercised only in `unit-exec`. No top-level program was found that makes the load-store unit withdraw a read.
+- `a_no_handshake_in_reset` covers the top's ports. The handshakes between units are not checked low in reset.
+- On the large build a strided store whose elements overlap runs at one element per cycle, and a segment-store element that crosses a page takes one more lookup cycle.
+- The top-level strobe check counts strobes per byte, not data, between idle points. In stream mode one window can cover a whole program, where a dropped and an extra strobe on the same byte would cancel.
 - Every micro-op reaches the reorder buffer and the issue unit a cycle after rename, so responses come a cycle later (the step-mode `xlu_reduce` run takes 2.4% more cycles on the small build).
 - The lane index is a port tied off at the top, so each lane carries logic for any index in its v0 bit selects, element numbers and write-data slices. Its cost is not measured.
 - Segment stores walk one element part per cycle, and the send stage reads one piece per cycle from the segment images.
