@@ -6,12 +6,16 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # PORT DELAYS
 # Every port faces a flop of the scalar core, the MMU model or the AXI
 # fabric on the same clock. The neighbour gets 30% of the period on each
-# side of the boundary. Minimum delays stand for its fastest clock-to-output
-# (inputs) and its hold time (outputs).
+# side of the boundary. The minimum input delay is the fastest
+# clock-to-output of a rising-edge flop in the platform libraries
+# (DFFHQNx1 at the fast corner, 32.2 ps), and the minimum output delay is
+# minus the largest hold time of one (DFFASRHQNx1 at the slow corner,
+# 73.8 ps). One value serves both corners, so each is taken at the corner
+# where it leaves the least hold slack.
 set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
+set input_min 32.2
 set output_max [expr {0.30 * $clk_period}]
-set output_min [expr {0.02 * $clk_period}]
+set output_min -73.8
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
