@@ -818,11 +818,13 @@ boundary.
      - 2222 ps
      - 450 MHz, ideal clock before placement
    * - input delay, maximum and minimum
-     - 667 ps, 111 ps
-     - 30% and 5% of the period, on every input but ``clk``
+     - 667 ps, 32.2 ps
+     - 30% of the period, and the fastest clock-to-output of an ASAP7
+       flop, on every input but ``clk``
    * - output delay, maximum and minimum
-     - 667 ps, 44 ps
-     - 30% and 2% of the period, on every output
+     - 667 ps, -73.8 ps
+     - 30% of the period, and minus the largest hold time of an ASAP7
+       flop, on every output
    * - input drive
      - ``BUFx2_ASAP7_75t_R``
      -
@@ -832,6 +834,19 @@ boundary.
    * - ``rst``
      - false path before placement
      - see below
+
+The minimum delays are taken from the platform's RVT sequential libraries
+at both corners, over the rising-edge flops (``DFFHQN``, ``DFFHQx4`` and
+``DFFASRHQNx1``). The input minimum is the smallest entry of any
+clock-to-output table, that of ``DFFHQNx1`` at the fast corner (68.9 ps at
+the slow corner). The output minimum is minus the largest entry of any hold
+table of the data pin, that of ``DFFASRHQNx1`` at the slow corner (34.6 ps
+at the fast corner). One SDC serves both corners, so each value is the one
+that leaves less hold slack. The fast corner is therefore charged about
+39 ps more at the outputs than a fast neighbour needs, and an output that a
+flop drives directly or through one gate fails hold there before placement.
+Hold buffers for those paths are left to the layout flow, which repairs hold
+at both corners.
 
 The synchronous reset goes from its port to every unit on one net. The net
 is unbuffered until placement, so its delay in a pre-layout run means
@@ -895,56 +910,128 @@ the slow corner. The per-signal data is kept in ``boundary.rpt``.
 Results
 ~~~~~~~
 
-The whole block of neither build has been synthesized and timed with the
-current RTL, because the parts run one at a time on a machine shared with
-other synthesis jobs. The small build's issue unit and cross-lane unit were
-synthesized with the rules of ``make synth BUILD=small`` and timed alone
-with ``make synth BUILD=small SYNTH_TOP=<unit>``. Their times are wall
-times under load, with the processor time beside them.
+The figures below are of the RTL of revision ``bb75256`` with the
+constraints above. Each unit was synthesized and timed alone with
+``make synth BUILD=<build> SYNTH_TOP=<unit>`` on a machine shared with other
+jobs. Times are wall times, with the processor time beside them, and memory
+is the peak resident size of the largest process.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 11 11 12 12 11 11 18
+   :widths: 16 9 8 9 9 9 9 9 9 13
 
    * - Part
      - Cells
      - Area (um2)
-     - Worst setup slack (ps)
-     - Setup slack from flops (ps)
-     - Hold slack, slow and fast (ps)
+     - Setup slack, slow (ps)
+     - Setup slack from flops, slow (ps)
+     - Setup slack, fast (ps)
+     - Hold slack, slow (ps)
+     - Hold slack, fast (ps)
      - Peak memory
-     - Synthesis time
-   * - ``kok_issue``
+     - Time
+   * - small ``kok_sequencer``
+     - 6,363
+     - 822
+     - 452.1
+     - 452.1
+     - 843.5
+     - -1.8
+     - -26.7
+     - 0.3 GB
+     - 52 s (20 s)
+   * - small ``kok_rename``
+     - 15,346
+     - 1,918
+     - 666.0
+     - 1,141.7
+     - 780.6
+     - 22.7
+     - -26.4
+     - 0.3 GB
+     - 63 s (26 s)
+   * - small ``kok_rob``
+     - 20,584
+     - 2,833
+     - 632.8
+     - 832.1
+     - 775.6
+     - 21.6
+     - -26.9
+     - 0.3 GB
+     - 53 s (26 s)
+   * - small ``kok_issue``
      - 111,743
      - 13,820
      - 81.5
      - 283.4
-     - 73.8, 36.7
+     - 784.0
+     - -5.4
+     - -26.9
      - 1.2 GB
-     - 31 min (10.5 min processor)
-   * - ``kok_xlu``
+     - 12.7 min (6.2 min)
+   * - small ``kok_xlu``
      - 97,947
      - 11,271
      - 818.4
      - 992.4
-     - 73.8, 36.7
+     - 854.4
+     - 18.1
+     - -26.9
      - 2.0 GB
-     - 18 min (7 min processor)
+     - 9.5 min (4.0 min)
+   * - small ``kok_lbuf``
+     - 136,368
+     - 19,747
+     - 788.2
+     - 1,106.3
+     - 850.9
+     - 20.3
+     - -26.9
+     - 1.0 GB
+     - 4.2 min (3.5 min)
+   * - large ``kok_lane``
+     - 183,794
+     - 20,910
+     - 443.0
+     - 835.3
+     - 1,022.5
+     - 18.1
+     - -26.9
+     - 4.9 GB
+     - 13.9 min (9.0 min)
 
-No setup or hold path fails in either unit. The worst setup path of the
-issue unit runs from the ``ctrl.squash`` input port to the bank slot table
-(``slots_used``), and that of the cross-lane unit from ``ctrl.squash`` to
-``xlu_done.valid``. Both start at an input port, which gets the block's
-port budget of 30% of the period, and the real paths into these ports are
-timed only by the block run. Setup slack at the
-fast corner is 784.0 ps (issue unit) and 854.4 ps (cross-lane unit).
+No setup path fails. The worst setup path of every unit but the sequencer
+starts at an input port, which gets the port budget of 30% of the period.
+In the larger units these are ``ctrl.squash`` to the bank slot table
+(``slots_used``) in the issue unit and to ``xlu_done.valid`` in the
+cross-lane unit, ``init_done`` to the touch bits in the line buffer, and
+``spread_a`` to the second multiply stage (``m2_sum``) in the large lane.
+Only the block run times these paths against the real neighbours.
 
-The other parts of the small build were not synthesized with the current
-RTL, and ``make synth BUILD=large`` has not been run with this flow.
+Hold fails before placement in every unit:
 
-Before placement the clock is ideal and the reset is cut from timing, so
-the hold figures cover data paths only. Post-layout timing is not checked
-by ``make synth``.
+- At the fast corner, on outputs that a flop drives directly or through one
+  gate, by up to 26.9 ps. The flop and the output load take about 47 ps
+  there, against the 73.8 ps that the minimum output delay charges.
+- At the slow corner, in two units, on paths from an input port straight
+  to an output port. These are the 128 read data bits that the issue unit
+  passes from ``lane_rd_data`` to ``vrf.rd_data`` through one buffer
+  (-5.4 ps) and ``ctrl.squash`` to ``uop_out.valid`` in the sequencer
+  (-1.8 ps).
+
+Hold is not fixed before placement, because hold buffers are placed by the
+layout flow's timing repair on the placed netlist with its clock tree. No
+layout of this revision has been run, so it has not been shown that the
+repair clears these paths. Before placement the clock is ideal and the
+reset is cut from timing, so the hold figures cover data paths only.
+
+Not run at this revision:
+
+- ``make synth`` of the whole block, on either build, and so every path
+  that crosses a unit boundary
+- the small lane, load-store unit and top level
+- every unit of the large build but the lane
 
 Gate level
 ----------
@@ -964,8 +1051,6 @@ Icarus warns that it does not support ``ifnone`` with an edge-sensitive
 path, in the specify block of the flop with asynchronous set and reset,
 which the netlists do not use. Verilator ignores the specify blocks (``-Wno-SPECIFYIGN``)
 and builds the flops from their UDP tables.
-Hold, the fast corner and post-layout timing are not checked by
-``make synth``.
 
 Layout
 ------
@@ -1010,47 +1095,47 @@ Split of the block
 
 One run lays out at most about 40,000 cells, because 60,000 cells on ASAP7
 need about 18 GB and 30,000 cells take about an hour to route. Units under
-that size are laid out whole. The split is taken from the cell counts of
-``make synth``:
+that size are laid out whole. The split is taken from the small build's
+cell counts in the synthesis results above:
 
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
 
    * - Unit
-     - Small build cells
+     - Cells
      - Layout
    * - ``kok_sequencer``
-     - 6,443
+     - 6,363
      - whole, on both builds
    * - ``kok_rename``
-     - 15,532
+     - 15,346
      - whole, on both builds
    * - ``kok_rob``
-     - 20,962
+     - 20,584
      - whole, on both builds
    * - ``kok_issue``
-     - 112,178
+     - 111,743
      - no split yet
    * - ``kok_lane``
-     - about 160,000 (large build)
+     - 183,794 (large build)
      - no split yet, planned by pipes and banks
    * - ``kok_xlu``
-     - not synthesized
+     - 97,947
      - no split yet
    * - ``kok_vlsu``
-     - 189,044
+     - not measured
      - no split yet
    * - ``kok_lbuf``
-     - 130,230
+     - 136,368
      - no split yet
    * - ``kok_vpu`` top level
-     - 18,895
+     - not measured
      - not laid out, because its units are black boxes without layout
        views
 
-The large build has not been synthesized by unit, so its sequencer, rename
-and reorder buffer units are laid out whole on the assumption that they stay
+Of the large build only the lane has been synthesized alone, so its
+sequencer, rename and reorder buffer units are laid out whole on the assumption that they stay
 under 40,000 cells. The large build has more physical registers (64 against
 48) and checkpoints (8 against 4), which enlarges the rename unit. The
 larger units need their submodules laid out apart, or a reduced size, and
