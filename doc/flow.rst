@@ -970,6 +970,16 @@ is the peak resident size of the largest process.
      - -26.9
      - 1.2 GB
      - 12.7 min (6.2 min)
+   * - small ``kok_lane``
+     - 151,578
+     - 17,278
+     - 430.9
+     - 910.1
+     - 1,022.8
+     - 18.1
+     - -26.9
+     - 5.1 GB
+     - 7.9 min (8.0 min)
    * - small ``kok_xlu``
      - 97,947
      - 11,271
@@ -980,6 +990,16 @@ is the peak resident size of the largest process.
      - -26.9
      - 2.0 GB
      - 9.5 min (4.0 min)
+   * - small ``kok_vlsu``
+     - 213,088
+     - 27,420
+     - -201.4
+     - -152.1
+     - 596.2
+     - -2.7
+     - -26.7
+     - 3.0 GB
+     - 13.0 min (10.3 min)
    * - small ``kok_lbuf``
      - 136,368
      - 19,747
@@ -1001,24 +1021,36 @@ is the peak resident size of the largest process.
      - 4.9 GB
      - 13.9 min (9.0 min)
 
-No setup path fails. The worst setup path of every unit but the sequencer
+Setup fails only in the load-store unit, at 75 endpoints of the load queue
+and the load request stage (``reads_left``, ``head`` and ``free_head``),
+with a total negative slack of 12,754 ps. The worst path starts at the
+``vrf.wr_ready`` input port (-201.4 ps), and the worst path from a flop
+misses by 152.1 ps. That path has 45 cells, two of which are weak drivers
+of large fanouts (an ``INVx1`` driving 14 loads in 404 ps and a ``NOR2x1``
+driving 8 in 218 ps). Layout sizing might recover the difference, but it
+has not been tried, and the path is to be fixed in the RTL.
+
+In the other units the worst setup path of every unit but the sequencer
 starts at an input port, which gets the port budget of 30% of the period.
 In the larger units these are ``ctrl.squash`` to the bank slot table
 (``slots_used``) in the issue unit and to ``xlu_done.valid`` in the
-cross-lane unit, ``init_done`` to the touch bits in the line buffer, and
-``spread_a`` to the second multiply stage (``m2_sum``) in the large lane.
-Only the block run times these paths against the real neighbours.
+cross-lane unit, ``init_done`` to the touch bits in the line buffer,
+``spread_a`` to the second multiply stage (``m2_sum``) in the large lane,
+and ``cmd.spread_cmd`` to the bank read data in the small lane. Only the
+block run times these paths against the real neighbours.
 
 Hold fails before placement in every unit:
 
 - At the fast corner, on outputs that a flop drives directly or through one
   gate, by up to 26.9 ps. The flop and the output load take about 47 ps
   there, against the 73.8 ps that the minimum output delay charges.
-- At the slow corner, in two units, on paths from an input port straight
-  to an output port. These are the 128 read data bits that the issue unit
+- At the slow corner, in three units, on paths from an input port with
+  little or no logic. These are the 128 read data bits that the issue unit
   passes from ``lane_rd_data`` to ``vrf.rd_data`` through one buffer
-  (-5.4 ps) and ``ctrl.squash`` to ``uop_out.valid`` in the sequencer
-  (-1.8 ps).
+  (-5.4 ps), ``ctrl.squash`` to ``uop_out.valid`` in the sequencer
+  (-1.8 ps), and the 512 bits of ``lbuf.rsp_data`` that go straight to the
+  write data of the load queue's register file macros, whose hold time is
+  50 ps (-2.7 ps).
 
 Hold is not fixed before placement, because hold buffers are placed by the
 layout flow's timing repair on the placed netlist with its clock tree. No
@@ -1030,7 +1062,7 @@ Not run at this revision:
 
 - ``make synth`` of the whole block, on either build, and so every path
   that crosses a unit boundary
-- the small lane, load-store unit and top level
+- the small top level
 - every unit of the large build but the lane
 
 Gate level
@@ -1118,13 +1150,13 @@ cell counts in the synthesis results above:
      - 111,743
      - no split yet
    * - ``kok_lane``
-     - 183,794 (large build)
+     - 151,578
      - no split yet, planned by pipes and banks
    * - ``kok_xlu``
      - 97,947
      - no split yet
    * - ``kok_vlsu``
-     - not measured
+     - 213,088
      - no split yet
    * - ``kok_lbuf``
      - 136,368
