@@ -911,10 +911,50 @@ Results
 ~~~~~~~
 
 The figures below are of the RTL of revision ``bb75256`` with the
-constraints above. Each unit was synthesized and timed alone with
-``make synth BUILD=<build> SYNTH_TOP=<unit>`` on a machine shared with other
-jobs. Times are wall times, with the processor time beside them, and memory
-is the peak resident size of the largest process.
+constraints above, run on a machine shared with other jobs. Times are wall
+times, with the processor time beside them, and memory is the peak resident
+size of the largest process.
+
+``make synth BUILD=small`` linked the unit netlists of the table further
+down with the top level (19,016 cells, 2,544 um2) into a block of 923,611
+cells and 114,931 um2 and timed it whole. The unit netlists were up to date,
+so the run synthesized only the top level (31 s) and then timed the block
+(3.7 min, 4.9 min processor, 4.1 GB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Small block
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - -182.4 ps
+     - 811.9 ps
+   * - Total negative setup slack
+     - -11,401.8 ps, 76 endpoints
+     - none
+   * - Worst hold slack
+     - 21.6 ps
+     - -26.9 ps
+   * - Total negative hold slack
+     - none
+     - -12,960.0 ps
+
+Setup fails at the 75 load queue and load request endpoints of the
+load-store unit described below, and at the ``status_busy`` output
+(-24.3 ps), which the store queue head (``u_stq.head``) reaches through the
+top level. Hold fails only at the fast corner. There it fails at the block
+outputs that a flop drives directly, as in the unit runs, and at one group
+inside a unit, where the address generator's ``line`` register (80 bits)
+drives the write data of the store queue's address macros with no logic
+between them. The macros' liberty view is the same file at both corners, so
+their 50 ps hold time is not scaled down at the fast corner, and the flop
+misses it by 2.3 ps. The slow-corner hold failures of the unit runs below
+come from the port constraints and are gone in the block.
+
+The large block has not been synthesized. Each unit below was synthesized
+and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
 
 .. list-table::
    :header-rows: 1
@@ -1010,6 +1050,36 @@ is the peak resident size of the largest process.
      - -26.9
      - 1.0 GB
      - 4.2 min (3.5 min)
+   * - large ``kok_sequencer``
+     - 6,484
+     - 842
+     - 455.0
+     - 455.0
+     - 843.5
+     - -1.8
+     - -26.7
+     - 0.3 GB
+     - 42 s (23 s)
+   * - large ``kok_rename``
+     - 21,661
+     - 2,816
+     - 455.1
+     - 943.7
+     - 680.1
+     - 22.7
+     - -26.4
+     - 0.4 GB
+     - 46 s (34 s)
+   * - large ``kok_rob``
+     - 21,178
+     - 2,868
+     - 611.4
+     - 753.9
+     - 767.1
+     - 21.6
+     - -26.9
+     - 0.3 GB
+     - 35 s (25 s)
    * - large ``kok_lane``
      - 183,794
      - 20,910
@@ -1044,8 +1114,8 @@ Hold fails before placement in every unit:
 - At the fast corner, on outputs that a flop drives directly or through one
   gate, by up to 26.9 ps. The flop and the output load take about 47 ps
   there, against the 73.8 ps that the minimum output delay charges.
-- At the slow corner, in three units, on paths from an input port with
-  little or no logic. These are the 128 read data bits that the issue unit
+- At the slow corner, in the issue unit, the sequencer of both builds and
+  the load-store unit, on paths from an input port with little or no logic. These are the 128 read data bits that the issue unit
   passes from ``lane_rd_data`` to ``vrf.rd_data`` through one buffer
   (-5.4 ps), ``ctrl.squash`` to ``uop_out.valid`` in the sequencer
   (-1.8 ps), and the 512 bits of ``lbuf.rsp_data`` that go straight to the
@@ -1060,10 +1130,9 @@ reset is cut from timing, so the hold figures cover data paths only.
 
 Not run at this revision:
 
-- ``make synth`` of the whole block, on either build, and so every path
-  that crosses a unit boundary
-- the small top level
-- every unit of the large build but the lane
+- ``make synth BUILD=large``, and so the large block's paths between units
+- the large issue, cross-lane, load-store and line buffer units
+- the top level of the large build
 
 Gate level
 ----------
@@ -1162,17 +1231,15 @@ cell counts in the synthesis results above:
      - 136,368
      - no split yet
    * - ``kok_vpu`` top level
-     - not measured
+     - 19,016
      - not laid out, because its units are black boxes without layout
        views
 
-Of the large build only the lane has been synthesized alone, so its
-sequencer, rename and reorder buffer units are laid out whole on the assumption that they stay
-under 40,000 cells. The large build has more physical registers (64 against
-48) and checkpoints (8 against 4), which enlarges the rename unit. The
-larger units need their submodules laid out apart, or a reduced size, and
-their cell counts by submodule have not been measured. Until they have a
-split, ``make pnr`` without ``PNR_TOP`` lists them and fails. The address
+On the large build the sequencer, rename and reorder buffer units have
+6,484, 21,661 and 21,178 cells (see Results), so they are laid out whole
+there as well. The larger units need their submodules laid out apart, or a
+reduced size, and their cell counts by submodule have not been measured.
+Until they have a split, ``make pnr`` without ``PNR_TOP`` lists them and fails. The address
 space limit of 8 GB fits about 25,000 cells at the memory rate above, so a
 larger part needs ``PNR_MEMORY_GB`` raised.
 
