@@ -942,9 +942,12 @@ so the run synthesized only the top level (31 s) and then timed the block
      - -12,960.0 ps
 
 Setup fails at the 75 load queue and load request endpoints of the
-load-store unit described below, and at the ``status_busy`` output
-(-24.3 ps), which the store queue head (``u_stq.head``) reaches through the
-top level. Hold fails only at the fast corner. There it fails at the block
+load-store unit that also fail in its own run below. The worst of them
+(-182.4 ps) starts at a flop of the load-store unit, passes four gates of
+the issue unit that form ``vrf.wr_ready``, and returns through the same
+logic as in the unit run. Setup also fails at the ``status_busy`` output
+(-24.3 ps), which the store queue head (``u_stq.head``) reaches through
+about 30 gates of the load-store unit and three of the reorder buffer. Hold fails only at the fast corner. There it fails at the block
 outputs that a flop drives directly, as in the unit runs, and at one group
 inside a unit, where the address generator's ``line`` register (80 bits)
 drives the write data of the store queue's address macros with no logic
@@ -1100,9 +1103,9 @@ of large fanouts (an ``INVx1`` driving 14 loads in 404 ps and a ``NOR2x1``
 driving 8 in 218 ps). Layout sizing might recover the difference, but it
 has not been tried, and the path is to be fixed in the RTL.
 
-In the other units the worst setup path of every unit but the sequencer
-starts at an input port, which gets the port budget of 30% of the period.
-In the larger units these are ``ctrl.squash`` to the bank slot table
+In every other unit but the sequencer the worst setup path starts at an
+input port, which gets the port budget of 30% of the period. In the larger
+units these are ``ctrl.squash`` to the bank slot table
 (``slots_used``) in the issue unit and to ``xlu_done.valid`` in the
 cross-lane unit, ``init_done`` to the touch bits in the line buffer,
 ``spread_a`` to the second multiply stage (``m2_sum``) in the large lane,
@@ -1115,12 +1118,12 @@ Hold fails before placement in every unit:
   gate, by up to 26.9 ps. The flop and the output load take about 47 ps
   there, against the 73.8 ps that the minimum output delay charges.
 - At the slow corner, in the issue unit, the sequencer of both builds and
-  the load-store unit, on paths from an input port with little or no logic. These are the 128 read data bits that the issue unit
-  passes from ``lane_rd_data`` to ``vrf.rd_data`` through one buffer
-  (-5.4 ps), ``ctrl.squash`` to ``uop_out.valid`` in the sequencer
-  (-1.8 ps), and the 512 bits of ``lbuf.rsp_data`` that go straight to the
-  write data of the load queue's register file macros, whose hold time is
-  50 ps (-2.7 ps).
+  the load-store unit, on paths from an input port through little or no
+  logic. These are the 128 read data bits that the issue unit passes from
+  ``lane_rd_data`` to ``vrf.rd_data`` through one buffer (-5.4 ps),
+  ``ctrl.squash`` to ``uop_out.valid`` in the sequencer (-1.8 ps), and the
+  512 bits of ``lbuf.rsp_data`` that go straight to the write data of the
+  load queue's register file macros, whose hold time is 50 ps (-2.7 ps).
 
 Hold is not fixed before placement, because hold buffers are placed by the
 layout flow's timing repair on the placed netlist with its clock tree. No
