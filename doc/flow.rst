@@ -951,9 +951,7 @@ about 30 gates of the load-store unit and three of the reorder buffer. Hold fail
 outputs that a flop drives directly, as in the unit runs, and at one group
 inside a unit, where the address generator's ``line`` register (80 bits)
 drives the write data of the store queue's address macros with no logic
-between them. The macros' liberty view is the same file at both corners, so
-their 50 ps hold time is not scaled down at the fast corner, and the flop
-misses it by 2.3 ps. The slow-corner hold failures of the unit runs below
+between them (-2.3 ps, see below). The slow-corner hold failures of the unit runs below
 come from the port constraints and are gone in the block.
 
 The large block has not been synthesized. Each unit below was synthesized
@@ -1093,6 +1091,16 @@ and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - -26.9
      - 4.9 GB
      - 13.9 min (9.0 min)
+   * - large ``kok_lbuf``
+     - 159,344
+     - 24,757
+     - 583.7
+     - 780.3
+     - 850.8
+     - 20.2
+     - -26.9
+     - 1.2 GB
+     - 10.9 min (10.6 min)
 
 Setup fails only in the load-store unit, at 75 endpoints of the load queue
 and the load request stage (``reads_left``, ``head`` and ``free_head``),
@@ -1109,7 +1117,8 @@ units these are ``ctrl.squash`` to the bank slot table
 (``slots_used``) in the issue unit and to ``xlu_done.valid`` in the
 cross-lane unit, ``init_done`` to the touch bits in the line buffer,
 ``spread_a`` to the second multiply stage (``m2_sum``) in the large lane,
-and ``cmd.spread_cmd`` to the bank read data in the small lane. Only the
+``cmd.spread_cmd`` to the bank read data in the small lane, and
+``inval_line`` to a data bank macro in the large line buffer. Only the
 block run times these paths against the real neighbours.
 
 Hold fails before placement in every unit:
@@ -1124,17 +1133,27 @@ Hold fails before placement in every unit:
   ``ctrl.squash`` to ``uop_out.valid`` in the sequencer (-1.8 ps), and the
   512 bits of ``lbuf.rsp_data`` that go straight to the write data of the
   load queue's register file macros, whose hold time is 50 ps (-2.7 ps).
+- At the fast corner, inside a unit, where a flop drives the write data of
+  a register file macro with no logic between them. This is the address
+  generator's ``line`` register into the store queue's address macros in
+  the small load-store unit (-2.3 ps) and the MSHR read data register
+  (``r_data_q``) into the fill beat macros in the large line buffer
+  (-1.9 ps). The macros' liberty view is the same file at both corners, so
+  their 50 ps hold time is not scaled down at the fast corner.
 
 Hold is not fixed before placement, because hold buffers are placed by the
 layout flow's timing repair on the placed netlist with its clock tree. No
 layout of this revision has been run, so it has not been shown that the
 repair clears these paths. Before placement the clock is ideal and the
-reset is cut from timing, so the hold figures cover data paths only.
+reset is cut from timing, so the hold figures cover data paths only. For
+the same reason ``check_setup`` reports ``axi_bready`` and ``axi_rready`` as
+unconstrained endpoints in the line buffer and block runs, because both
+are driven from ``rst`` alone.
 
 Not run at this revision:
 
 - ``make synth BUILD=large``, and so the large block's paths between units
-- the large issue, cross-lane, load-store and line buffer units
+- the large issue, cross-lane and load-store units
 - the top level of the large build
 
 Gate level
