@@ -947,11 +947,13 @@ load-store unit that also fail in its own run below. The worst of them
 the issue unit that form ``vrf.wr_ready``, and returns through the same
 logic as in the unit run. Setup also fails at the ``status_busy`` output
 (-24.3 ps), which the store queue head (``u_stq.head``) reaches through
-about 30 gates of the load-store unit and three of the reorder buffer. Hold fails only at the fast corner. There it fails at the block
-outputs that a flop drives directly, as in the unit runs, and at one group
-inside a unit, where the address generator's ``line`` register (80 bits)
-drives the write data of the store queue's address macros with no logic
-between them (-2.3 ps, see below). The slow-corner hold failures of the unit runs below
+about 30 gates of the load-store unit and three of the reorder buffer.
+
+Hold fails only at the fast corner. There it fails at the block outputs
+that a flop drives directly, as in the unit runs, and at one group inside a
+unit, where the address generator's ``line`` register (80 bits) drives the
+write data of the store queue's address macros with no logic between them
+(-2.3 ps, see below). The slow-corner hold failures of the unit runs below
 come from the port constraints and are gone in the block.
 
 The large block has not been synthesized. Each unit below was synthesized
@@ -1111,9 +1113,9 @@ of large fanouts (an ``INVx1`` driving 14 loads in 404 ps and a ``NOR2x1``
 driving 8 in 218 ps). Layout sizing might recover the difference, but it
 has not been tried, and the path is to be fixed in the RTL.
 
-In every other unit but the sequencer the worst setup path starts at an
-input port, which gets the port budget of 30% of the period. In the larger
-units these are ``ctrl.squash`` to the bank slot table
+In the other units, except the sequencer, the worst setup path starts at
+an input port, which gets the port budget of 30% of the period. In the
+larger units these are ``ctrl.squash`` to the bank slot table
 (``slots_used``) in the issue unit and to ``xlu_done.valid`` in the
 cross-lane unit, ``init_done`` to the touch bits in the line buffer,
 ``spread_a`` to the second multiply stage (``m2_sum``) in the large lane,
@@ -1145,10 +1147,10 @@ Hold is not fixed before placement, because hold buffers are placed by the
 layout flow's timing repair on the placed netlist with its clock tree. No
 layout of this revision has been run, so it has not been shown that the
 repair clears these paths. Before placement the clock is ideal and the
-reset is cut from timing, so the hold figures cover data paths only. For
-the same reason ``check_setup`` reports ``axi_bready`` and ``axi_rready`` as
-unconstrained endpoints in the line buffer and block runs, because both
-are driven from ``rst`` alone.
+reset is cut from timing, so the hold figures cover data paths only.
+``check_setup`` reports ``axi_bready`` and ``axi_rready`` as unconstrained
+endpoints in the line buffer and block runs, because both are driven from
+``rst`` alone.
 
 Not run at this revision:
 
