@@ -1083,6 +1083,16 @@ and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - -26.9
      - 0.3 GB
      - 35 s (25 s)
+   * - large ``kok_issue``
+     - 128,582
+     - 15,960
+     - 164.7
+     - 291.1
+     - 769.5
+     - -5.4
+     - -26.9
+     - 1.4 GB
+     - 4.8 min (5.3 min)
    * - large ``kok_lane``
      - 183,794
      - 20,910
@@ -1093,6 +1103,16 @@ and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - -26.9
      - 4.9 GB
      - 13.9 min (9.0 min)
+   * - large ``kok_xlu``
+     - 477,590
+     - 53,418
+     - 791.0
+     - 791.0
+     - 855.5
+     - 16.9
+     - -26.9
+     - 9.9 GB
+     - 15.1 min (16.4 min)
    * - large ``kok_lbuf``
      - 159,344
      - 24,757
@@ -1113,25 +1133,29 @@ of large fanouts (an ``INVx1`` driving 14 loads in 404 ps and a ``NOR2x1``
 driving 8 in 218 ps). Layout sizing might recover the difference, but it
 has not been tried, and the path is to be fixed in the RTL.
 
-In the other units, except the sequencer, the worst setup path starts at
-an input port, which gets the port budget of 30% of the period. In the
-larger units these are ``ctrl.squash`` to the bank slot table
-(``slots_used``) in the issue unit and to ``xlu_done.valid`` in the
+In the other units, except the sequencer and the large cross-lane unit, the
+worst setup path starts at an input port, which gets the port budget of 30%
+of the period. In the larger units these are ``ctrl.squash`` to the bank
+slot table (``slots_used``) in the issue unit of both builds and to ``xlu_done.valid`` in the
 cross-lane unit, ``init_done`` to the touch bits in the line buffer,
 ``spread_a`` to the second multiply stage (``m2_sum``) in the large lane,
 ``cmd.spread_cmd`` to the bank read data in the small lane, and
 ``inval_line`` to a data bank macro in the large line buffer. Only the
 block run times these paths against the real neighbours.
 
+The large cross-lane unit has 4.9 times the cells of the small one, and its
+synthesis peaked at 9.9 GB, close to the limit of ``SYNTH_MEMORY_GB``.
+
 Hold fails before placement in every unit:
 
 - At the fast corner, on outputs that a flop drives directly or through one
   gate, by up to 26.9 ps. The flop and the output load take about 47 ps
   there, against the 73.8 ps that the minimum output delay charges.
-- At the slow corner, in the issue unit, the sequencer of both builds and
-  the load-store unit, on paths from an input port through little or no
-  logic. These are the 128 read data bits that the issue unit passes from
-  ``lane_rd_data`` to ``vrf.rd_data`` through one buffer (-5.4 ps),
+- At the slow corner, in the issue unit and the sequencer of both builds
+  and in the load-store unit, on paths from an input port through little or
+  no logic. These are the read data bits (128 on the small build, 512 on
+  the large) that the issue unit passes from ``lane_rd_data`` to
+  ``vrf.rd_data`` through one buffer (-5.4 ps),
   ``ctrl.squash`` to ``uop_out.valid`` in the sequencer (-1.8 ps), and the
   512 bits of ``lbuf.rsp_data`` that go straight to the write data of the
   load queue's register file macros, whose hold time is 50 ps (-2.7 ps).
@@ -1155,7 +1179,7 @@ endpoints in the line buffer and block runs, because both are driven from
 Not run at this revision:
 
 - ``make synth BUILD=large``, and so the large block's paths between units
-- the large issue, cross-lane and load-store units
+- the large load-store unit
 - the top level of the large build
 
 Gate level
