@@ -1331,7 +1331,10 @@ Layout results
 ``make pnr BUILD=small PNR_TOP=kok_rename`` was run once, on a machine
 shared with other jobs, from a netlist of 15,346 cells and 1,918 um2. It
 reached detailed route with no negative slack at either corner and was not
-finished when this note was written:
+finished when this note was written. The run used port minimum delays of
+111 ps (inputs) and 44 ps (outputs), which credited hold instead of
+charging it, so its hold figures are optimistic against the constraints
+above:
 
 .. list-table::
    :header-rows: 1
