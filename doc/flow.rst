@@ -956,7 +956,7 @@ write data of the store queue's address macros with no logic between them
 (-2.3 ps, see below). The slow-corner hold failures of the unit runs below
 come from the port constraints and are gone in the block.
 
-The large block has not been synthesized. Each unit below was synthesized
+The large block has not been timed whole. Each unit below was synthesized
 and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
 
 .. list-table::
@@ -1113,6 +1113,16 @@ and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - -26.9
      - 9.9 GB
      - 15.1 min (16.4 min)
+   * - large ``kok_vlsu``
+     - 488,085
+     - 62,227
+     - -338.0
+     - -250.2
+     - 603.3
+     - -2.7
+     - -26.7
+     - 8.4 GB
+     - 21.4 min (23.3 min)
    * - large ``kok_lbuf``
      - 159,344
      - 24,757
@@ -1124,14 +1134,19 @@ and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
      - 1.2 GB
      - 10.9 min (10.6 min)
 
-Setup fails only in the load-store unit, at 75 endpoints of the load queue
-and the load request stage (``reads_left``, ``head`` and ``free_head``),
-with a total negative slack of 12,754 ps. The worst path starts at the
-``vrf.wr_ready`` input port (-201.4 ps), and the worst path from a flop
-misses by 152.1 ps. That path has 45 cells, two of which are weak drivers
+Setup fails only in the load-store unit. On the small build it fails at 75
+endpoints of the load queue and the load request stage (``reads_left``,
+``head`` and ``free_head``), with a total negative slack of 12,754 ps. The
+worst path starts at the ``vrf.wr_ready`` input port (-201.4 ps), and the
+worst path from a flop misses by 152.1 ps. That path has 45 cells, two of which are weak drivers
 of large fanouts (an ``INVx1`` driving 14 loads in 404 ps and a ``NOR2x1``
 driving 8 in 218 ps). Layout sizing might recover the difference, but it
-has not been tried, and the path is to be fixed in the RTL.
+has not been tried, and the path is to be fixed in the RTL. On the large
+build the same endpoints miss by up to 338.0 ps, and 17,935 endpoints fail
+in all, with a total negative slack of 3,066,754 ps. Nearly all of them
+are paths from the element generator's ``b_eew`` register
+(``u_agen.u_egen``) into the address generator, load queue and store queue,
+which miss by up to 250.2 ps.
 
 In the other units, except the sequencer and the large cross-lane unit, the
 worst setup path starts at an input port, which gets the port budget of 30%
@@ -1178,9 +1193,8 @@ endpoints in the line buffer and block runs, because both are driven from
 
 Not run at this revision:
 
-- ``make synth BUILD=large``, and so the large block's paths between units
-- the large load-store unit
-- the top level of the large build
+- ``make synth BUILD=large``, and so the large top level and the large
+  block's paths between units
 
 Gate level
 ----------
