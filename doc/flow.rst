@@ -821,11 +821,13 @@ boundary.
      - 2222 ps
      - 450 MHz, ideal clock before placement
    * - input delay, maximum and minimum
-     - 667 ps, 111 ps
-     - 30% and 5% of the period, on every input but ``clk``
+     - 667 ps, 32.2 ps
+     - 30% of the period, and the fastest clock-to-output of an ASAP7
+       flop, on every input but ``clk``
    * - output delay, maximum and minimum
-     - 667 ps, 44 ps
-     - 30% and 2% of the period, on every output
+     - 667 ps, -73.8 ps
+     - 30% of the period, and minus the largest hold time of an ASAP7
+       flop, on every output
    * - input drive
      - ``BUFx2_ASAP7_75t_R``
      -
@@ -835,6 +837,19 @@ boundary.
    * - ``rst``
      - false path before placement
      - see below
+
+The minimum delays are taken from the platform's RVT sequential libraries
+at both corners, over the rising-edge flops (``DFFHQN``, ``DFFHQx4`` and
+``DFFASRHQNx1``). The input minimum is the smallest entry of any
+clock-to-output table, that of ``DFFHQNx1`` at the fast corner (68.9 ps at
+the slow corner). The output minimum is minus the largest entry of any hold
+table of the data pin, that of ``DFFASRHQNx1`` at the slow corner (34.6 ps
+at the fast corner). One SDC serves both corners, so each value is the one
+that leaves less hold slack. The fast corner is therefore charged about
+39 ps more at the outputs than a fast neighbour needs, and an output that a
+flop drives directly or through one gate fails hold there before placement.
+Hold buffers for those paths are left to the layout flow, which repairs hold
+at both corners.
 
 The synchronous reset goes from its port to every unit on one net. The net
 is unbuffered until placement, so its delay in a pre-layout run means
@@ -898,56 +913,291 @@ the slow corner. The per-signal data is kept in ``boundary.rpt``.
 Results
 ~~~~~~~
 
-The whole block of neither build has been synthesized and timed with the
-current RTL, because the parts run one at a time on a machine shared with
-other synthesis jobs. The small build's issue unit and cross-lane unit were
-synthesized with the rules of ``make synth BUILD=small`` and timed alone
-with ``make synth BUILD=small SYNTH_TOP=<unit>``. Their times are wall
-times under load, with the processor time beside them.
+The figures below are of the RTL of revision ``bb75256`` with the
+constraints above, run on a machine shared with other jobs. Times are wall
+times, with the processor time beside them, and memory is the peak resident
+size of the largest process.
+
+``make synth BUILD=small`` linked the unit netlists of the table further
+down with the top level (19,016 cells, 2,544 um2) into a block of 923,611
+cells and 114,931 um2 and timed it whole. The unit netlists were up to date,
+so the run synthesized only the top level (31 s) and then timed the block
+(3.7 min, 4.9 min processor, 4.1 GB).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 11 11 12 12 11 11 18
+   :widths: 40 30 30
+
+   * - Small block
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - -182.4 ps
+     - 811.9 ps
+   * - Total negative setup slack
+     - -11,401.8 ps, 76 endpoints
+     - none
+   * - Worst hold slack
+     - 21.6 ps
+     - -26.9 ps
+   * - Total negative hold slack
+     - none
+     - -12,960.0 ps
+
+Setup fails at the 75 load queue and load request endpoints of the
+load-store unit that also fail in its own run below. The worst of them
+(-182.4 ps) starts at a flop of the load-store unit, passes four gates of
+the issue unit that form ``vrf.wr_ready``, and returns through the same
+logic as in the unit run. Setup also fails at the ``status_busy`` output
+(-24.3 ps), which the store queue head (``u_stq.head``) reaches through
+about 30 gates of the load-store unit and three of the reorder buffer.
+
+Hold fails only at the fast corner. There it fails at the block outputs
+that a flop drives directly, as in the unit runs, and at one group inside a
+unit, where the address generator's ``line`` register (80 bits) drives the
+write data of the store queue's address macros with no logic between them
+(-2.3 ps, see below). The slow-corner hold failures of the unit runs below
+come from the port constraints and are gone in the block.
+
+The large block has not been timed whole. Each unit below was synthesized
+and timed alone with ``make synth BUILD=<build> SYNTH_TOP=<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 8 9 9 9 9 9 9 13
 
    * - Part
      - Cells
      - Area (um2)
-     - Worst setup slack (ps)
-     - Setup slack from flops (ps)
-     - Hold slack, slow and fast (ps)
+     - Setup slack, slow (ps)
+     - Setup slack from flops, slow (ps)
+     - Setup slack, fast (ps)
+     - Hold slack, slow (ps)
+     - Hold slack, fast (ps)
      - Peak memory
-     - Synthesis time
-   * - ``kok_issue``
+     - Time
+   * - small ``kok_sequencer``
+     - 6,363
+     - 822
+     - 452.1
+     - 452.1
+     - 843.5
+     - -1.8
+     - -26.7
+     - 0.3 GB
+     - 52 s (20 s)
+   * - small ``kok_rename``
+     - 15,346
+     - 1,918
+     - 666.0
+     - 1,141.7
+     - 780.6
+     - 22.7
+     - -26.4
+     - 0.3 GB
+     - 63 s (26 s)
+   * - small ``kok_rob``
+     - 20,584
+     - 2,833
+     - 632.8
+     - 832.1
+     - 775.6
+     - 21.6
+     - -26.9
+     - 0.3 GB
+     - 53 s (26 s)
+   * - small ``kok_issue``
      - 111,743
      - 13,820
      - 81.5
      - 283.4
-     - 73.8, 36.7
+     - 784.0
+     - -5.4
+     - -26.9
      - 1.2 GB
-     - 31 min (10.5 min processor)
-   * - ``kok_xlu``
+     - 12.7 min (6.2 min)
+   * - small ``kok_lane``
+     - 151,578
+     - 17,278
+     - 430.9
+     - 910.1
+     - 1,022.8
+     - 18.1
+     - -26.9
+     - 5.1 GB
+     - 7.9 min (8.0 min)
+   * - small ``kok_xlu``
      - 97,947
      - 11,271
      - 818.4
      - 992.4
-     - 73.8, 36.7
+     - 854.4
+     - 18.1
+     - -26.9
      - 2.0 GB
-     - 18 min (7 min processor)
+     - 9.5 min (4.0 min)
+   * - small ``kok_vlsu``
+     - 213,088
+     - 27,420
+     - -201.4
+     - -152.1
+     - 596.2
+     - -2.7
+     - -26.7
+     - 3.0 GB
+     - 13.0 min (10.3 min)
+   * - small ``kok_lbuf``
+     - 136,368
+     - 19,747
+     - 788.2
+     - 1,106.3
+     - 850.9
+     - 20.3
+     - -26.9
+     - 1.0 GB
+     - 4.2 min (3.5 min)
+   * - large ``kok_sequencer``
+     - 6,484
+     - 842
+     - 455.0
+     - 455.0
+     - 843.5
+     - -1.8
+     - -26.7
+     - 0.3 GB
+     - 42 s (23 s)
+   * - large ``kok_rename``
+     - 21,661
+     - 2,816
+     - 455.1
+     - 943.7
+     - 680.1
+     - 22.7
+     - -26.4
+     - 0.4 GB
+     - 46 s (34 s)
+   * - large ``kok_rob``
+     - 21,178
+     - 2,868
+     - 611.4
+     - 753.9
+     - 767.1
+     - 21.6
+     - -26.9
+     - 0.3 GB
+     - 35 s (25 s)
+   * - large ``kok_issue``
+     - 128,582
+     - 15,960
+     - 164.7
+     - 291.1
+     - 769.5
+     - -5.4
+     - -26.9
+     - 1.4 GB
+     - 4.8 min (5.3 min)
+   * - large ``kok_lane``
+     - 183,794
+     - 20,910
+     - 443.0
+     - 835.3
+     - 1,022.5
+     - 18.1
+     - -26.9
+     - 4.9 GB
+     - 13.9 min (9.0 min)
+   * - large ``kok_xlu``
+     - 477,590
+     - 53,418
+     - 791.0
+     - 791.0
+     - 855.5
+     - 16.9
+     - -26.9
+     - 9.9 GB
+     - 15.1 min (16.4 min)
+   * - large ``kok_vlsu``
+     - 488,085
+     - 62,227
+     - -338.0
+     - -250.2
+     - 603.3
+     - -2.7
+     - -26.7
+     - 8.4 GB
+     - 21.4 min (23.3 min)
+   * - large ``kok_lbuf``
+     - 159,344
+     - 24,757
+     - 583.7
+     - 780.3
+     - 850.8
+     - 20.2
+     - -26.9
+     - 1.2 GB
+     - 10.9 min (10.6 min)
 
-No setup or hold path fails in either unit. The worst setup path of the
-issue unit runs from the ``ctrl.squash`` input port to the bank slot table
-(``slots_used``), and that of the cross-lane unit from ``ctrl.squash`` to
-``xlu_done.valid``. Both start at an input port, which gets the block's
-port budget of 30% of the period, and the real paths into these ports are
-timed only by the block run. Setup slack at the
-fast corner is 784.0 ps (issue unit) and 854.4 ps (cross-lane unit).
+Setup fails only in the load-store unit. On the small build it fails at 75
+endpoints of the load queue and the load request stage (``reads_left``,
+``head`` and ``free_head``), with a total negative slack of 12,754 ps. The
+worst path starts at the ``vrf.wr_ready`` input port (-201.4 ps), and the
+worst path from a flop misses by 152.1 ps. That path has 45 cells, two of which are weak drivers
+of large fanouts (an ``INVx1`` driving 14 loads in 404 ps and a ``NOR2x1``
+driving 8 in 218 ps). Layout sizing might recover the difference, but it
+has not been tried, and the path is to be fixed in the RTL. On the large
+build the same endpoints miss by up to 338.0 ps, and 17,935 endpoints fail
+in all, with a total negative slack of 3,066,754 ps. Nearly all of them
+are paths from the element generator's ``b_eew`` register
+(``u_agen.u_egen``) into the address generator, load queue and store queue,
+which miss by up to 250.2 ps.
 
-The other parts of the small build were not synthesized with the current
-RTL, and ``make synth BUILD=large`` has not been run with this flow.
+In the other units, except the sequencer and the large cross-lane unit, the
+worst setup path starts at an input port, which gets the port budget of 30%
+of the period. In the larger units these are ``ctrl.squash`` to the bank
+slot table (``slots_used``) in the issue unit of both builds and to ``xlu_done.valid`` in the
+cross-lane unit, ``init_done`` to the touch bits in the line buffer,
+``spread_a`` to the second multiply stage (``m2_sum``) in the large lane,
+``cmd.spread_cmd`` to the bank read data in the small lane, and
+``inval_line`` to a data bank macro in the large line buffer. Only the
+block run times these paths against the real neighbours.
 
-Before placement the clock is ideal and the reset is cut from timing, so
-the hold figures cover data paths only. Post-layout timing is not checked
-by ``make synth``.
+The large cross-lane unit has 4.9 times the cells of the small one, and its
+synthesis peaked at 9.9 GB, close to the limit of ``SYNTH_MEMORY_GB``.
+
+Hold fails before placement in every unit:
+
+- At the fast corner, on outputs that a flop drives directly or through one
+  gate, by up to 26.9 ps. The flop and the output load take about 47 ps
+  there, against the 73.8 ps that the minimum output delay charges.
+- At the slow corner, in the issue unit and the sequencer of both builds
+  and in the load-store unit, on paths from an input port through little or
+  no logic. These are the read data bits (128 on the small build, 512 on
+  the large) that the issue unit passes from ``lane_rd_data`` to
+  ``vrf.rd_data`` through one buffer (-5.4 ps),
+  ``ctrl.squash`` to ``uop_out.valid`` in the sequencer (-1.8 ps), and the
+  512 bits of ``lbuf.rsp_data`` that go straight to the write data of the
+  load queue's register file macros, whose hold time is 50 ps (-2.7 ps).
+- At the fast corner, inside a unit, where a flop drives the write data of
+  a register file macro with no logic between them. This is the address
+  generator's ``line`` register into the store queue's address macros in
+  the small load-store unit (-2.3 ps) and the MSHR read data register
+  (``r_data_q``) into the fill beat macros in the large line buffer
+  (-1.9 ps). The macros' liberty view is the same file at both corners, so
+  their 50 ps hold time is not scaled down at the fast corner.
+
+Hold is not fixed before placement, because hold buffers are placed by the
+layout flow's timing repair on the placed netlist with its clock tree. No
+layout of this revision has been run, so it has not been shown that the
+repair clears these paths. Before placement the clock is ideal and the
+reset is cut from timing, so the hold figures cover data paths only.
+``check_setup`` reports ``axi_bready`` and ``axi_rready`` as unconstrained
+endpoints in the line buffer and block runs, because both are driven from
+``rst`` alone.
+
+Not run at this revision:
+
+- ``make synth BUILD=large``, and so the large top level and the large
+  block's paths between units
 
 Gate level
 ----------
@@ -967,8 +1217,6 @@ Icarus warns that it does not support ``ifnone`` with an edge-sensitive
 path, in the specify block of the flop with asynchronous set and reset,
 which the netlists do not use. Verilator ignores the specify blocks (``-Wno-SPECIFYIGN``)
 and builds the flops from their UDP tables.
-Hold, the fast corner and post-layout timing are not checked by
-``make synth``.
 
 Layout
 ------
@@ -1013,52 +1261,50 @@ Split of the block
 
 One run lays out at most about 40,000 cells, because 60,000 cells on ASAP7
 need about 18 GB and 30,000 cells take about an hour to route. Units under
-that size are laid out whole. The split is taken from the cell counts of
-``make synth``:
+that size are laid out whole. The split is taken from the small build's
+cell counts in the synthesis results above:
 
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
 
    * - Unit
-     - Small build cells
+     - Cells
      - Layout
    * - ``kok_sequencer``
-     - 6,443
+     - 6,363
      - whole, on both builds
    * - ``kok_rename``
-     - 15,532
+     - 15,346
      - whole, on both builds
    * - ``kok_rob``
-     - 20,962
+     - 20,584
      - whole, on both builds
    * - ``kok_issue``
-     - 112,178
+     - 111,743
      - no split yet
    * - ``kok_lane``
-     - about 160,000 (large build)
+     - 151,578
      - no split yet, planned by pipes and banks
    * - ``kok_xlu``
-     - not synthesized
+     - 97,947
      - no split yet
    * - ``kok_vlsu``
-     - 189,044
+     - 213,088
      - no split yet
    * - ``kok_lbuf``
-     - 130,230
+     - 136,368
      - no split yet
    * - ``kok_vpu`` top level
-     - 18,895
+     - 19,016
      - not laid out, because its units are black boxes without layout
        views
 
-The large build has not been synthesized by unit, so its sequencer, rename
-and reorder buffer units are laid out whole on the assumption that they stay
-under 40,000 cells. The large build has more physical registers (64 against
-48) and checkpoints (8 against 4), which enlarges the rename unit. The
-larger units need their submodules laid out apart, or a reduced size, and
-their cell counts by submodule have not been measured. Until they have a
-split, ``make pnr`` without ``PNR_TOP`` lists them and fails. The address
+On the large build the sequencer, rename and reorder buffer units have
+6,484, 21,661 and 21,178 cells (see Results), so they are laid out whole
+there as well. The larger units need their submodules laid out apart, or a
+reduced size, and their cell counts by submodule have not been measured.
+Until they have a split, ``make pnr`` without ``PNR_TOP`` lists them and fails. The address
 space limit of 8 GB fits about 25,000 cells at the memory rate above, so a
 larger part needs ``PNR_MEMORY_GB`` raised.
 
@@ -1102,7 +1348,10 @@ Layout results
 ``make pnr BUILD=small PNR_TOP=kok_rename`` was run once, on a machine
 shared with other jobs, from a netlist of 15,346 cells and 1,918 um2. It
 reached detailed route with no negative slack at either corner and was not
-finished when this note was written:
+finished when this note was written. The run used port minimum delays of
+111 ps (inputs) and 44 ps (outputs), which credited hold instead of
+charging it, so its hold figures are optimistic against the constraints
+above:
 
 .. list-table::
    :header-rows: 1
