@@ -78,8 +78,9 @@ Targets come from the requirements. Every figure names the make target that meas
 | Random 64-bit gather over 1 MB, 2 MB pages. Indices held in registers and scrambled between gathers by vector arithmetic, LMUL 8. Indexed elements over the cycles from the first dispatch to idle | 0.85 elements per cycle (small 0.21) | large 0.858, small 0.221 | `make test` (`gather_rate`, region 20) |
 | The same with 4 KB pages, for information | none | large 0.125, small 0.118 | `make test` (`gather_rate`, region 21) |
 | Integer axpy (`vle64`, `vle64`, `vmacc`, `vse64`). Software-pipelined kernel (the next strip's loads before the current `vmacc`, two pairs of register groups), LMUL 8, 4096 elements. Load bytes over the cycles from the first dispatch to idle, against one beat per cycle | 80% of the read-port bound | large 80.1%, small 75.2% (small missed) | `make test` (`axpy`) |
-| Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | not measured: neither build's whole block has been synthesized with the current RTL | `make synth BUILD=<build>` |
-| The same, single units | 0 ps or more | large `kok_lane` 183,794 cells, 20,910 um2, +443.0 ps (+835.3 ps from flops). Small `kok_issue` 111,743 cells, +81.5 ps. Small `kok_xlu` 97,947 cells, +818.4 ps. Small `kok_lbuf` 136,368 cells, 19,747 um2, +788.2 ps. Hold met at both corners in the issue and cross-lane units. Every worst path starts at an input port, whose budget is 30% of the period | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
+| Setup slack at 450 MHz, ASAP7 slow corner, before placement, whole block by hierarchy | 0 ps or more | small build, RTL of revision bb75256: −182.4 ps (missed) at 76 endpoints, 75 in the load-store unit's load queue and load request stage and one at `status_busy`. 923,611 cells, 114,931 um2. The large block was not timed | `make synth BUILD=small` |
+| The same, single units | 0 ps or more | RTL of revision bb75256. Small: `kok_sequencer` 6,363 cells, +452.1 ps. `kok_rename` 15,346, +666.0 ps. `kok_rob` 20,584, +632.8 ps. `kok_issue` 111,743, +81.5 ps. `kok_lane` 151,578, +430.9 ps. `kok_xlu` 97,947, +818.4 ps. `kok_vlsu` 213,088, −201.4 ps (missed). `kok_lbuf` 136,368, +788.2 ps. Large: `kok_sequencer` 6,484, +455.0 ps. `kok_rename` 21,661, +455.1 ps. `kok_rob` 21,178, +611.4 ps. `kok_issue` 128,582, +164.7 ps. `kok_lane` 183,794, +443.0 ps. `kok_xlu` 477,590, +791.0 ps. `kok_vlsu` 488,085, −338.0 ps (missed). `kok_lbuf` 159,344, +583.7 ps. Most worst paths start at an input port, whose budget is 30% of the period | `make synth BUILD=<build> SYNTH_TOP=<unit>` |
+| Hold slack before placement, slow and fast corners | 0 ps or more | small block +21.6 ps slow, −26.9 ps fast (missed). Every unit misses at the fast corner (−26.4 to −26.9 ps). The issue units (−5.4 ps), sequencers (−1.8 ps) and load-store units (−2.7 ps) also miss at the slow corner when synthesized alone. Layout not run | `make synth BUILD=<build>` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 97.5% of branches, 16 of 16 cover points (`c_trace_every_slot` 21 hits) | `make coverage BUILD=small` |
 | The same, large build | the same | 96.5% of lines, 98.4% of branches and 15 of 16 cover points, measured on the code before the two-bank line data and `trace_slots`, not rerun since | `make coverage BUILD=large` |
 | `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: 85 min 46 s pinned to two cores in a fresh clone with an empty HOME (large step 19 min 50 s, small step 23 min 53 s, mutants 32 min 31 s, proofs 9 min 32 s), with one layout running on two threads on the other cores. Not timed on 8 cores on this code | `.ci/run` |
@@ -93,15 +94,15 @@ One list holds failing tests, missed or unmeasured targets, features not yet bui
 Features not yet built:
 - Layout. `make pnr` exists, but no part has finished it: the small rename unit was still in detailed route, and the issue unit, lanes, cross-lane unit, load-store unit, line buffer and top level have no split, so `make pnr` fails on both builds.
 - The gate-level checks on the whole block. `make gate BUILD=small` has not run, because the netlists of every part were never made at once. `make gate-reset BUILD=small GATE_UNIT=<unit>` passes on the small rename, reorder buffer, issue and cross-lane netlists, and each catches its deliberate test bug (rename's only with `GATE_UNIT_HIGH=ctrl.init_done`).
-- Whole-block synthesis of either build with the current RTL.
+- Whole-block synthesis and timing of the large build.
 
 Failing tests, listed in `dv/tests/known_failing.list`:
 - `axpy` on the small build misses its read-port figure (`min-read:1`, 75.2% against 80%) and passes every other check. The entry allows only that figure on the small build, so any other failure of `axpy`, and any failure on the large build, fails `make test`.
 
 Targets not yet met or not measured:
 - axpy reaches 75.2% of the read-port bound on the small build. Each unit-stride store register is half a line there and is written as its own half-line write, so the stores need as many write beats as the loads need read beats, and rename waits for free registers in about a fifth of the cycles. Of two attempts, raising the writes awaiting B from 8 to 16 brought it from 72.5% to 76.1% in the load-store unit's own tree, and releasing store data and load registers earlier gained nothing. Merging the two half-line writes in the store queue is the next step. The large build reaches 80.1% with a small margin: rename still waits on multiply-queue credits in about 137 cycles of the run, because a credit returns three cycles after the queue pops.
-- Synthesis. `make synth` has not completed on either build with the current RTL. Single units meet 450 MHz where they were run (see Measured results), but the small sequencer, rename, reorder buffer, load-store unit, lane and top level, every large unit except the lane, and the whole-block timing across unit boundaries were not run. The small lane has not been synthesized since the multiplier was changed to carry-save form, and the narrowing pack in the operand network is not timed.
-- Hold and setup at the fast corner are reported by `make synth` and were measured only for the small issue and cross-lane units. The platform's fast-corner library of simple cells is a later release than its slow one, and OpenSTA drops 28 XOR, XNOR and half-adder arcs when it links it (warning STA-1111), so fast-corner hold through those cells is not fully checked.
+- Synthesis. `make synth BUILD=small` misses setup by 182.4 ps at 76 endpoints (RTL of revision bb75256). 75 are in the load-store unit's load queue and load request stage, on a path from a load-store unit flop through the issue unit's `vrf.wr_ready` and back. One is the `status_busy` output (−24.3 ps). The large load-store unit misses by up to 338.0 ps at 17,935 endpoints, mostly from the element generator's `b_eew` register. `make synth BUILD=large` has not been run. The large cross-lane and load-store units have 477,590 and 488,085 cells and need 9.9 GB and 8.4 GB to synthesize. The figures predate the load-store and issue unit mends of the same landing, which were not synthesized.
+- Hold before placement. The port minimum delays are the fastest ASAP7 flop clock-to-output (32.2 ps) and minus the largest hold time (73.8 ps). One SDC serves both corners, so at the fast corner every output that a flop drives directly misses hold by up to 26.9 ps. Flops that drive register file macro write data directly miss the macros' 50 ps hold, which is not scaled at the fast corner (small load-store unit −2.3 ps, large line buffer −1.9 ps). Hold buffering is left to layout, which has not been run with these constraints. The platform's fast-corner library of simple cells is a later release than its slow one, and OpenSTA drops 28 XOR, XNOR and half-adder arcs when it links it (warning STA-1111), so fast-corner hold through those cells is not fully checked.
 - Coverage of the large build (`make coverage BUILD=large`) was measured before the line data was split into two banks and before the program `trace_slots` was added, with every unit testbench except `unit-lanedp`: 96.5% of lines, 98.4% of branches and 15 of 16 cover points (`c_trace_every_slot` not hit). Below 90% only the lines of the interface packages (80.3%), whose missed lines are case arms of functions in `kok_exec_pkg` that Verilator counts as never entered although the functions run. It has not been rerun on the current code.
 - CI time. `.ci/run` took 85 min 46 s pinned to two cores, over the 75-minute limit (see the CI row above and the flow document). The mutant step is the longest (32 min 31 s): each row rebuilds about a third of its testbench (see Weaknesses), and in that run four `unit-seq` rows were stopped at a two-minute run limit, which is now ten minutes, under which they are killed. Removing the mutant rebuilds is the next cut. It was not timed on 8 cores on this code.
 
