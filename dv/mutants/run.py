@@ -147,15 +147,19 @@ def parses(work, build):
 
 
 def locate(lines, row):
-    """Index of the row's line, following it if the file has moved."""
+    """Index of the row's line, following it if the file has moved.
+
+    A line whose text occurs more than once is taken at the match nearest
+    the recorded line, and the earlier of two at the same distance.
+    """
     def code(text):
         return text.split("//", 1)[0].strip()
 
     number = int(row["line"]) - 1
-    if 0 <= number < len(lines) and code(lines[number]) == row["old"]:
-        return number
     matches = [index for index, text in enumerate(lines) if code(text) == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if not matches:
+        return None
+    return min(matches, key=lambda index: (abs(index - number), index))
 
 
 def mutate(line, row):
