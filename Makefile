@@ -22,10 +22,14 @@ UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
 UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MAKEFILES))
 # Testbench models are compiled without optimisation, because their C++
 # builds take far longer than their runs.
+# Verilator would pack a model's C++ into one compile unit per build job.
+# Eight units cost about a second of compile time each, and a mutant build
+# then recompiles an eighth of the evaluation code rather than half of it.
 # The coverage target sets COVERAGE_VERILATOR_FLAGS in the environment, on
 # a copy of the repository.
 COVERAGE_VERILATOR_FLAGS ?=
-TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(COVERAGE_VERILATOR_FLAGS)
+TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --output-groups 8 \
+  $(COVERAGE_VERILATOR_FLAGS)
 # Verilator's C++ builds go through ccache where it is installed, so a
 # mutant build recompiles only the modules it changes. Paths below the
 # repository are hashed relative to it, so the mutant copies share entries.
