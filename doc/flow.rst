@@ -121,9 +121,11 @@ per step and compiled with care:
   testbenches with the Verilator flags of ``make coverage``, so a mutant
   build finds the C++ that the small build's coverage step has just
   compiled and recompiles only the compile units that hold changed code.
-  Note that Verilator groups the files of a testbench built with ``-j 2``
-  into two evaluation units and two set-up units, so a change in one
-  module can recompile about half of a large testbench.
+- Each testbench model is compiled in eight evaluation units and eight
+  set-up units (``--output-groups 8`` in ``TB_VERILATOR_FLAGS``). Left to
+  itself, Verilator would make one unit of each kind per build job, and a
+  one-line change would then recompile half of a large testbench. Each
+  further unit costs about a second of compile time in a full build.
 - ``unit-seq`` builds and runs its three testbenches side by side.
 - The mutant step copies the coverage step's testbench models, so it builds
   a testbench only for a mutant.
@@ -352,12 +354,11 @@ state, count or pointers) and data lines, and takes half of the draw from
 each class with ``shuf`` over a byte stream made from the seed. The operator
 and its site on the line are picked from the same seed, so a draw can be
 repeated. A later draw only appends rows and skips lines already in the
-table. The first draw was 30 rows with seed 1. Three rows (``M011``,
-``M012`` and ``M029``) left the table because the rewrite of their units
-removed their lines, and draws with seed 2 (``M031``, ``M032``) and seed 3
-(``M033``) replaced them, each committed before its first run. Four more
-rows (``M008``, ``M015``, ``M023`` and ``M026``) left when the narrowing work
-rewrote their lines, and have not been replaced yet.
+table. The first draw was 30 rows with seed 1. Four rows (``M008``,
+``M011``, ``M012`` and ``M029``) left the table because rewrites of their
+units removed their lines. Draws with seed 2 (``M031``, ``M032``), seed 3
+(``M033``) and seed 4 (``M034`` to ``M037``) added rows, each committed before
+its first run, so the table holds 33 rows.
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +416,8 @@ limited apart:
 - The build has the test target's build limit (``BUILD_TIMEOUT``, 2,700 s
   unless set). A build error is reported as ``not-built`` and a build past
   the limit as ``build-timeout``. Neither is a kill.
-- The run has five times the clean run's time, and two minutes at least. A
+- The run has five times the clean run's time, and ten minutes at least,
+  because a ``unit-seq`` run builds each later bench when it reaches it. A
   failing check or the testbench's cycle watchdog kills the mutant. A run
   past the limit is a ``timeout``.
 
@@ -427,8 +429,11 @@ is built only when the run reaches it. ``unit-rename_rob`` runs none of its
 tests after the first that fails, and ``unit-exec``, ``unit-vlsu`` and
 ``unit-lbuf`` end at their first failing test (``+stop_at_failure``).
 
-``timeout``, ``build-timeout`` and ``survived`` fail the target. A row whose
-line can no longer be found is reported as ``line-gone``.
+``timeout``, ``build-timeout`` and ``survived`` fail the target. A row's line
+is looked up by its old text, because edits above it move it. Where that
+text occurs more than once in the file, the match nearest the recorded line
+is taken, and the earlier one of two at the same distance. A row whose text
+is no longer in the file is reported as ``line-gone``.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
