@@ -140,9 +140,9 @@ on eight cores. The test runner writes the processor seconds of every job,
 longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
 The script was timed on the current code, pinned to two cores with
-``taskset -c 0,1`` in a fresh clone with an empty home folder, while the
-other six cores ran one layout on two threads, and in the last nine minutes
-of the mutant step also the second mutant run described below:
+``taskset -c 0,1`` in a fresh clone with an empty home folder, while builds
+of other trees kept the other six cores busy (load average 15 to 22). Every
+step passed:
 
 .. list-table::
    :header-rows: 1
@@ -151,25 +151,37 @@ of the mutant step also the second mutant run described below:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 19 min 50 s
+     - 13 min 11 s
    * - ``make lint elab coverage BUILD=small``
-     - 23 min 53 s
+     - 14 min 58 s
    * - ``make mutants BUILD=small``
-     - 32 min 31 s (four rows stopped at the old two-minute run limit)
+     - 11 min 47 s (31 rows run and killed, two waived)
    * - ``make formal BUILD=small``
-     - 9 min 32 s
+     - 1 min 26 s
    * - whole script
-     - 85 min 46 s
+     - 41 min 22 s
 
-The script was not timed on eight cores on this code. The mutant step was then run again for the nine unit-seq rows with the run limit raised to ten minutes, pinned to two other cores, and killed all nine in 9 min 18 s.
+The script was not timed on eight cores on this code.
 
-The largest jobs of the large build's step are the ``kok_sim`` build (654
-processor seconds) and the ``unit-vlsu`` build and run (264 s). The mutant
-step builds a testbench again for every row. A one-line mutant of the
-load-store unit recompiles 7 of the testbench's 20 compile groups, where
-only one generated file changes, and the precompiled header of the fast
-code comes out with different bytes, which is the likely cause. Removing it
-is the next cut.
+The largest jobs of the large build's step are the ``kok_sim`` build (425
+processor seconds) and the ``unit-vlsu`` build and run (169 s). In the
+coverage step they are the instrumented ``kok_sim`` build (255 s) and the
+``unit-seq``, ``unit-vlsu`` and ``unit-exec`` builds and runs (220 s, 171 s
+and 152 s). The longest proof tasks are the MSHR cover (89 s) and the store
+queue BMC (47 s).
+
+In the mutant step the unmutated runs take the coverage step's models and
+build nothing. A mutant build regenerates the C++ of its testbench, and
+only one generated file changes for a one-line fault. The first mutant of
+each testbench still recompiles every evaluation unit (110 to 120 s for
+``M009``, ``M014``, ``M016`` and ``M031`` in the run above), although
+``ccache`` holds every unit of the unmutated model, and a rebuild of that
+model into an empty folder hits 45 of its 46 compiles. Later mutants of the
+same testbench build in 8 to 48 s. The cause of the first misses has not
+been found, and the ``include_file_mtime`` and ``include_file_ctime``
+sloppiness did not remove them. With ``make unit-vlsu-build BUILD=small``
+and the coverage flags, the first rebuild for ``M014`` after a full build
+took 46 s with two evaluation units and 54 s with eight, on two idle cores.
 
 Lint
 ----
