@@ -177,11 +177,32 @@ each testbench still recompiles every evaluation unit (110 to 120 s for
 ``M009``, ``M014``, ``M016`` and ``M031`` in the run above), although
 ``ccache`` holds every unit of the unmutated model, and a rebuild of that
 model into an empty folder hits 45 of its 46 compiles. Later mutants of the
-same testbench build in 8 to 48 s. The cause of the first misses has not
-been found, and the ``include_file_mtime`` and ``include_file_ctime``
-sloppiness did not remove them. With ``make unit-vlsu-build BUILD=small``
-and the coverage flags, the first rebuild for ``M014`` after a full build
-took 46 s with two evaluation units and 54 s with eight, on two idle cores.
+same testbench build in 8 to 48 s. The first misses come from the
+precompiled header. With ``make unit-vlsu-build BUILD=small`` and the
+coverage flags on two idle cores, the first rebuild for ``M014`` after a
+full build took these times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Testbench model
+     - Full build
+     - ``M014`` rebuild
+   * - two evaluation units, precompiled header
+     - 54 s
+     - 46 s
+   * - eight evaluation units, precompiled header
+     - 59 s
+     - 54 s
+   * - eight evaluation units, no precompiled header
+     - 75 s
+     - 10 s
+
+The ``include_file_mtime`` and ``include_file_ctime`` sloppiness did not
+change the misses. Building without the precompiled header
+(``VK_PCH_I_FAST`` and ``VK_PCH_I_SLOW`` set empty) is not adopted yet,
+because the whole script has not been timed with it.
 
 Lint
 ----
