@@ -200,9 +200,13 @@ full build took these times:
      - 10 s
 
 The ``include_file_mtime`` and ``include_file_ctime`` sloppiness did not
-change the misses. Building without the precompiled header
-(``VK_PCH_I_FAST`` and ``VK_PCH_I_SLOW`` set empty) is not adopted yet,
-because the whole script has not been timed with it.
+change the misses. Without the precompiled header (``VK_PCH_I_FAST`` and
+``VK_PCH_I_SLOW`` set empty in the coverage flags), the coverage and mutant
+steps run in a fresh clone still rebuilt the first mutant of each
+testbench in 46 to 113 s, so the compiles of the coverage copy were not
+found from the mutant copies for another reason, which has not been found.
+The mutant step was slower that way (21 rows done after 9 minutes against 6), and
+the precompiled header is kept.
 
 Lint
 ----
