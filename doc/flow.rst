@@ -177,7 +177,7 @@ each testbench still recompiles every evaluation unit (110 to 120 s for
 ``M009``, ``M014``, ``M016`` and ``M031`` in the run above), although
 ``ccache`` holds every unit of the unmutated model, and a rebuild of that
 model into an empty folder hits 45 of its 46 compiles. Later mutants of the
-same testbench build in 8 to 48 s. The first misses come from the
+same testbench build in 8 to 48 s. Within one folder, the first misses come from the
 precompiled header. With ``make unit-vlsu-build BUILD=small`` and the
 coverage flags on two idle cores, the first rebuild for ``M014`` after a
 full build took these times:
