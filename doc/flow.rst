@@ -205,8 +205,11 @@ change the misses. Without the precompiled header (``VK_PCH_I_FAST`` and
 steps run in a fresh clone still rebuilt the first mutant of each
 testbench in 46 to 113 s, so the compiles of the coverage copy were not
 found from the mutant copies for another reason, which has not been found.
-The mutant step was slower that way (21 rows done after 9 minutes against 6), and
-the precompiled header is kept.
+The two steps took 12 min 28 s and 11 min 31 s that way, against 14 min
+58 s and 11 min 47 s above, but the ``kok_sim`` build, which the change does
+not touch, also fell from 255 to 181 processor seconds, so the loads
+differed. The precompiled header is kept until the whole script is timed
+without it.
 
 Lint
 ----
