@@ -122,9 +122,11 @@ per step and compiled with care:
   testbenches with the Verilator flags of ``make coverage``, so a mutant
   build finds the C++ that the small build's coverage step has just
   compiled and recompiles only the compile units that hold changed code.
-  Note that Verilator groups the files of a testbench built with ``-j 2``
-  into two evaluation units and two set-up units, so a change in one
-  module can recompile about half of a large testbench.
+- Each testbench model is compiled in eight evaluation units and eight
+  set-up units (``--output-groups 8`` in ``TB_VERILATOR_FLAGS``). Left to
+  itself, Verilator would make one unit of each kind per build job, and a
+  one-line change would then recompile half of a large testbench. Each
+  further unit costs about a second of compile time in a full build.
 - ``unit-seq`` builds and runs its three testbenches side by side.
 - The mutant step copies the coverage step's testbench models, so it builds
   a testbench only for a mutant.
@@ -139,9 +141,9 @@ on eight cores. The test runner writes the processor seconds of every job,
 longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
 The script was timed on the current code, pinned to two cores with
-``taskset -c 0,1`` in a fresh clone with an empty home folder, while the
-other six cores ran one layout on two threads, and in the last nine minutes
-of the mutant step also the second mutant run described below:
+``taskset -c 0,1`` in a fresh clone with an empty home folder, while builds
+of other trees kept the other six cores busy (load average 15 to 22). Every
+step passed:
 
 .. list-table::
    :header-rows: 1
@@ -150,25 +152,65 @@ of the mutant step also the second mutant run described below:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 19 min 50 s
+     - 13 min 11 s
    * - ``make lint elab coverage BUILD=small``
-     - 23 min 53 s
+     - 14 min 58 s
    * - ``make mutants BUILD=small``
-     - 32 min 31 s (four rows stopped at the old two-minute run limit)
+     - 11 min 47 s (31 rows run and killed, two waived)
    * - ``make formal BUILD=small``
-     - 9 min 32 s
+     - 1 min 26 s
    * - whole script
-     - 85 min 46 s
+     - 41 min 22 s
 
-The script was not timed on eight cores on this code. The mutant step was then run again for the nine unit-seq rows with the run limit raised to ten minutes, pinned to two other cores, and killed all nine in 9 min 18 s.
+The script was not timed on eight cores on this code.
 
-The largest jobs of the large build's step are the ``kok_sim`` build (654
-processor seconds) and the ``unit-vlsu`` build and run (264 s). The mutant
-step builds a testbench again for every row. A one-line mutant of the
-load-store unit recompiles 7 of the testbench's 20 compile groups, where
-only one generated file changes, and the precompiled header of the fast
-code comes out with different bytes, which is the likely cause. Removing it
-is the next cut.
+The largest jobs of the large build's step are the ``kok_sim`` build (425
+processor seconds) and the ``unit-vlsu`` build and run (169 s). In the
+coverage step they are the instrumented ``kok_sim`` build (255 s) and the
+``unit-seq``, ``unit-vlsu`` and ``unit-exec`` builds and runs (220 s, 171 s
+and 152 s). The longest proof tasks are the MSHR cover (89 s) and the store
+queue BMC (47 s).
+
+In the mutant step the unmutated runs take the coverage step's models and
+build nothing. A mutant build regenerates the C++ of its testbench, and
+only one generated file changes for a one-line fault. The first mutant of
+each testbench still recompiles every evaluation unit (110 to 120 s for
+``M009``, ``M014``, ``M016`` and ``M031`` in the run above), although
+``ccache`` holds every unit of the unmutated model, and a rebuild of that
+model into an empty folder hits 45 of its 46 compiles. Later mutants of the
+same testbench build in 8 to 48 s. Within one folder, the first misses come from the
+precompiled header. With ``make unit-vlsu-build BUILD=small`` and the
+coverage flags on two idle cores, the first rebuild for ``M014`` after a
+full build took these times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Testbench model
+     - Full build
+     - ``M014`` rebuild
+   * - two evaluation units, precompiled header
+     - 54 s
+     - 46 s
+   * - eight evaluation units, precompiled header
+     - 59 s
+     - 54 s
+   * - eight evaluation units, no precompiled header
+     - 75 s
+     - 10 s
+
+The ``include_file_mtime`` and ``include_file_ctime`` sloppiness did not
+change the misses. Without the precompiled header (``VK_PCH_I_FAST`` and
+``VK_PCH_I_SLOW`` set empty in the coverage flags), the coverage and mutant
+steps run in a fresh clone still rebuilt the first mutant of each
+testbench in 46 to 113 s, so the compiles of the coverage copy were not
+found from the mutant copies for another reason, which has not been found.
+The two steps took 12 min 28 s and 11 min 31 s that way, against 14 min
+58 s and 11 min 47 s above, but the ``kok_sim`` build, which the change does
+not touch, also fell from 255 to 181 processor seconds, so the loads
+differed. The precompiled header is kept until the whole script is timed
+without it.
 
 Lint
 ----
@@ -355,12 +397,11 @@ state, count or pointers) and data lines, and takes half of the draw from
 each class with ``shuf`` over a byte stream made from the seed. The operator
 and its site on the line are picked from the same seed, so a draw can be
 repeated. A later draw only appends rows and skips lines already in the
-table. The first draw was 30 rows with seed 1. Three rows (``M011``,
-``M012`` and ``M029``) left the table because the rewrite of their units
-removed their lines, and draws with seed 2 (``M031``, ``M032``) and seed 3
-(``M033``) replaced them, each committed before its first run. Four more
-rows (``M008``, ``M015``, ``M023`` and ``M026``) left when the narrowing work
-rewrote their lines, and have not been replaced yet.
+table. The first draw was 30 rows with seed 1. Four rows (``M008``,
+``M011``, ``M012`` and ``M029``) left the table because rewrites of their
+units removed their lines. Draws with seed 2 (``M031``, ``M032``), seed 3
+(``M033``) and seed 4 (``M034`` to ``M037``) added rows, each committed before
+its first run, so the table holds 33 rows.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +459,8 @@ limited apart:
 - The build has the test target's build limit (``BUILD_TIMEOUT``, 2,700 s
   unless set). A build error is reported as ``not-built`` and a build past
   the limit as ``build-timeout``. Neither is a kill.
-- The run has five times the clean run's time, and two minutes at least. A
+- The run has five times the clean run's time, and ten minutes at least,
+  because a ``unit-seq`` run builds each later bench when it reaches it. A
   failing check or the testbench's cycle watchdog kills the mutant. A run
   past the limit is a ``timeout``.
 
@@ -430,8 +472,11 @@ is built only when the run reaches it. ``unit-rename_rob`` runs none of its
 tests after the first that fails, and ``unit-exec``, ``unit-vlsu`` and
 ``unit-lbuf`` end at their first failing test (``+stop_at_failure``).
 
-``timeout``, ``build-timeout`` and ``survived`` fail the target. A row whose
-line can no longer be found is reported as ``line-gone``.
+``timeout``, ``build-timeout`` and ``survived`` fail the target. A row's line
+is looked up by its old text, because edits above it move it. Where that
+text occurs more than once in the file, the match nearest the recorded line
+is taken, and the earlier one of two at the same distance. A row whose text
+is no longer in the file is reported as ``line-gone``.
 
 ``python3 dv/mutants/run.py --build large --record`` writes the results into
 the table and drops the ``not-built`` and ``line-gone`` rows, which a later
