@@ -397,11 +397,12 @@ state, count or pointers) and data lines, and takes half of the draw from
 each class with ``shuf`` over a byte stream made from the seed. The operator
 and its site on the line are picked from the same seed, so a draw can be
 repeated. A later draw only appends rows and skips lines already in the
-table. The first draw was 30 rows with seed 1. Four rows (``M008``,
-``M011``, ``M012`` and ``M029``) left the table because rewrites of their
-units removed their lines. Draws with seed 2 (``M031``, ``M032``), seed 3
-(``M033``) and seed 4 (``M034`` to ``M037``) added rows, each committed before
-its first run, so the table holds 33 rows.
+table. The first draw was 30 rows with seed 1. Six rows (``M008``,
+``M009``, ``M011``, ``M012``, ``M029`` and ``M035``) left the table because
+rewrites of their units removed their lines. Draws with seed 2 (``M031``,
+``M032``), seed 3 (``M033``), seed 4 (``M034`` to ``M037``) and seed 5
+(``M038``, ``M039``) added rows, each committed before its first run, so the
+table holds 33 rows.
 
 .. list-table::
    :header-rows: 1

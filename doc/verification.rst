@@ -833,7 +833,7 @@ are in the README with the make target that measured each.
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 rows. Each row is a deliberate
+The table ``dv/mutants/mutants.tsv`` holds 33 rows. Each row is a deliberate
 test bug: one line of a unit's RTL with one fault from the fixed list of
 operators, which ``make mutants`` writes into a copy of the repository and
 runs against the unit testbench named in the row. The lines were drawn with
@@ -850,34 +850,30 @@ Mutants) gives the drawing, the limits and the statuses.
      - Rows
      - Catching test
    * - ``seq``
-     - 9
+     - 12
      - ``unit-seq``
    * - ``rob``
      - 4
      - ``unit-rename_rob``
    * - ``issue``
-     - 3
+     - 1
      - ``unit-exec``
    * - ``lane``
-     - 2
+     - 3
      - ``unit-exec``
    * - ``vlsu``
-     - 7
+     - 8
      - ``unit-vlsu``
    * - ``lbuf``
      - 5
      - ``unit-lbuf``
 
 No row falls in ``rename`` or ``xlu``. Every row that is not waived is killed
-by its catching test. Four rows are caught by checks written for them:
+by its catching test. Two rows are caught by checks written for them:
 
 - ``M002`` (a default of all ones for the response fields) is caught by the
   rename and reorder buffer testbench, which requires the fields that a
   response kind does not use to be zero.
-- ``M009`` (the starvation guard counting cycles in which the oldest
-  micro-op was not ready) and ``M035`` (the starvation count cleared only by
-  reset) are caught by the assertion
-  ``a_starve_counts_passed_oldest`` in the arithmetic queue checker.
 - ``M024`` (the fill flags of the MSHRs set by reset) is caught by the
   assertion ``a_reset_clears`` in the MSHR checker.
 
