@@ -141,9 +141,8 @@ on eight cores. The test runner writes the processor seconds of every job,
 longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
 The script was timed on the current code, pinned to two cores with
-``taskset -c 0,1`` in a fresh clone with an empty home folder, while builds
-of other trees kept the other six cores busy (load average 15 to 22). Every
-step passed:
+``taskset -c 0,1`` in a fresh clone with an empty home folder, with the other
+six cores nearly idle. Every step passed:
 
 .. list-table::
    :header-rows: 1
@@ -152,15 +151,15 @@ step passed:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 13 min 11 s
+     - 10 min 3 s
    * - ``make lint elab coverage BUILD=small``
-     - 14 min 58 s
+     - 11 min 2 s
    * - ``make mutants BUILD=small``
-     - 11 min 47 s (31 rows run and killed, two waived)
+     - 10 min 42 s (31 rows run and killed, two waived)
    * - ``make formal BUILD=small``
-     - 1 min 26 s
+     - 1 min 14 s
    * - whole script
-     - 41 min 22 s
+     - 33 min 1 s
 
 The script was not timed on eight cores on this code.
 

@@ -83,7 +83,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Hold slack before placement, slow and fast corners | 0 ps or more | small block +21.6 ps slow, −26.9 ps fast (missed). Every unit misses at the fast corner (−26.4 to −26.9 ps). The issue units (−5.4 ps), sequencers (−1.8 ps) and load-store units (−2.7 ps) also miss at the slow corner when synthesized alone. Layout not run | `make synth BUILD=<build>` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 97.5% of branches, 16 of 16 cover points (`c_trace_every_slot` 21 hits) | `make coverage BUILD=small` |
 | The same, large build | the same | 96.5% of lines, 98.4% of branches and 15 of 16 cover points, measured on the code before the two-bank line data and `trace_slots`, not rerun since | `make coverage BUILD=large` |
-| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | over the limit: 85 min 46 s pinned to two cores in a fresh clone with an empty HOME (large step 19 min 50 s, small step 23 min 53 s, mutants 32 min 31 s, proofs 9 min 32 s), with one layout running on two threads on the other cores. Not timed on 8 cores on this code | `.ci/run` |
+| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | 33 min 1 s pinned to two cores in a fresh clone with an empty HOME (large step 10 min 3 s, small step 11 min 2 s, mutants 10 min 42 s, proofs 1 min 14 s), with the other six cores nearly idle. Not timed on 8 cores on this code | `.ci/run` |
 
 `make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 166 runs on the small build, and 107 on the large build, which keeps one configuration of each program and runs the other 59 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic, among them one-cycle resets and resets while an MMU request is held. In every cycle of a reset the harness checks that no handshake valid or ready output is asserted, and at every idle point that each stored byte was written as often as the model's stores write it (elements of one indexed store that meet on a byte may merge). Every run passes except where a run's only failure is a missed figure that `dv/tests/known_failing.list` lists for that build, with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 33 rows: 31 killed and two waived, each with its reason. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
@@ -104,7 +104,6 @@ Targets not yet met or not measured:
 - Synthesis. `make synth BUILD=small` misses setup by 182.4 ps at 76 endpoints (RTL of revision bb75256). 75 are in the load-store unit's load queue and load request stage, on a path from a load-store unit flop through the issue unit's `vrf.wr_ready` and back. One is the `status_busy` output (−24.3 ps). The large load-store unit misses by up to 338.0 ps at 17,935 endpoints, mostly from the element generator's `b_eew` register. `make synth BUILD=large` has not been run. The large cross-lane and load-store units have 477,590 and 488,085 cells and need 9.9 GB and 8.4 GB to synthesize. The figures predate the load-store and issue unit mends of the same landing, which were not synthesized.
 - Hold before placement. The port minimum delays are the fastest ASAP7 flop clock-to-output (32.2 ps) and minus the largest hold time (73.8 ps). One SDC serves both corners, so at the fast corner every output that a flop drives directly misses hold by up to 26.9 ps. Flops that drive register file macro write data directly miss the macros' 50 ps hold, which is not scaled at the fast corner (small load-store unit −2.3 ps, large line buffer −1.9 ps). Hold buffering is left to layout, which has not been run with these constraints. The platform's fast-corner library of simple cells is a later release than its slow one, and OpenSTA drops 28 XOR, XNOR and half-adder arcs when it links it (warning STA-1111), so fast-corner hold through those cells is not fully checked.
 - Coverage of the large build (`make coverage BUILD=large`) was measured before the line data was split into two banks and before the program `trace_slots` was added, with every unit testbench except `unit-lanedp`: 96.5% of lines, 98.4% of branches and 15 of 16 cover points (`c_trace_every_slot` not hit). Below 90% only the lines of the interface packages (80.3%), whose missed lines are case arms of functions in `kok_exec_pkg` that Verilator counts as never entered although the functions run. It has not been rerun on the current code.
-- CI time. `.ci/run` took 85 min 46 s pinned to two cores, over the 75-minute limit (see the CI row above and the flow document). The mutant step is the longest (32 min 31 s): each row rebuilds about a third of its testbench (see Weaknesses), and in that run four `unit-seq` rows were stopped at a two-minute run limit, which is now ten minutes, under which they are killed. Removing the mutant rebuilds is the next cut. It was not timed on 8 cores on this code.
 
 Weaknesses:
 - The mutant rows M005 and M033 are waived on reasoning, and the two waivers allowed are used up. eqy proved neither: M005 differs only in age-matrix bits that are never read and PDR did not finish, and M033's port difference is unused only at the level of the whole load-store unit. `make mutants` does not run the waived rows.
@@ -138,6 +137,6 @@ Weaknesses:
 - The load-store unit's four-entry entry queue was not reviewed by a reviewer outside its design, and the timing of its wider entry select and its area are not measured.
 - The carry-save multiplier added about 15% to the large lane's cells.
 - `make mutants` limits a mutant's run to five times the clean run, timed on the same machine in the same step. On a heavily loaded machine a killed row could be reported as a timeout.
-- A mutant build recompiles about a third of its testbench's compile groups (7 of 20 for a load-store unit mutant) where one generated file changes. The precompiled header of the fast code comes out with different bytes, which is the likely cause. Fixing this is the next cut of the mutant step.
+- The first mutant build of each testbench in each copy still recompiles every evaluation unit (110 to 120 s) although one generated file changes and `ccache` holds the unmutated model. Within one folder the precompiled header causes it, and across the coverage copy and the mutant copies a second cause has not been found. Later mutants of the same testbench build in 5 to 48 s.
 - The gate-level reset check drives idle inputs, so a flop whose next value depends only on inputs becomes known after one edge even without a reset. The check finds missing resets only in state that holds itself. The interface sets no minimum reset length, so the check holds reset for one edge.
 - A Verilator build of kok_sim on the whole small netlist is estimated to need over 12 GB (383 MB for the 15,346 cells of the rename unit) and has not been tried.
