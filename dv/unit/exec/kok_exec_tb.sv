@@ -1601,6 +1601,18 @@ module kok_exec_tb;
     end
   endtask
 
+  // A read of a written register, pinned until its data returns.
+  task automatic offer_probe(logic [PREG_W-1:0] preg, logic beat);
+    probe_active = 1'b1;
+    probe_preg   = preg;
+    probe_beat   = beat;
+    probe_data   = model_reg[preg];
+    lsu_pins[preg]++;
+    vrf.rd_valid = 1'b1;
+    vrf.rd_preg  = preg;
+    vrf.rd_beat  = beat;
+  endtask
+
   // Reads of mapped registers while the store side is quiet.
   task automatic drive_probe();
     int unsigned a;
@@ -1608,14 +1620,7 @@ module kok_exec_tb;
     a = $urandom % ARCH_REGS;
     if (!mem_uop.written[arch_map[a]]) return;
     foreach (gen_q[i]) if (gen_q[i].maps && gen_q[i].arch_dst == int'(a)) return;
-    probe_active = 1'b1;
-    probe_preg   = arch_map[a];
-    probe_beat   = $urandom % 2;
-    probe_data   = model_reg[arch_map[a]];
-    lsu_pins[probe_preg]++;
-    vrf.rd_valid = 1'b1;
-    vrf.rd_preg  = probe_preg;
-    vrf.rd_beat  = probe_beat;
+    offer_probe(arch_map[a], 1'($urandom % 2));
   endtask
 
   // The load-store side holds a micro-op's group registers until it is done.
@@ -2082,14 +2087,7 @@ module kok_exec_tb;
 
       // offer beat 0 of a mapped even register
       if (!rd_hold && !probe_active && n > 4 && mem_uop.written[arch_map[even_regs[0]]]) begin
-        probe_active = 1'b1;
-        probe_preg   = arch_map[even_regs[0]];
-        probe_beat   = 1'b0;
-        probe_data   = model_reg[probe_preg];
-        lsu_pins[probe_preg]++;
-        vrf.rd_valid = 1'b1;
-        vrf.rd_preg  = probe_preg;
-        vrf.rd_beat  = probe_beat;
+        offer_probe(arch_map[even_regs[0]], 1'b0);
         offered = 1'b1;
         #1;
         refused = !vrf.rd_ready;
@@ -2126,14 +2124,7 @@ module kok_exec_tb;
     drive_commit();
     drive_front();
     drive_lsu();
-    probe_active = 1'b1;
-    probe_preg   = arch_map[odd_regs[0]];
-    probe_beat   = 1'b1;
-    probe_data   = model_reg[probe_preg];
-    lsu_pins[probe_preg]++;
-    vrf.rd_valid = 1'b1;
-    vrf.rd_preg  = probe_preg;
-    vrf.rd_beat  = probe_beat;
+    offer_probe(arch_map[odd_regs[0]], 1'b1);
     #1;
     settle_front();
     settle_lsu();

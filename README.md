@@ -131,7 +131,6 @@ Weaknesses:
 - The large build meets the read-port figure by 0.001 (0.801) and the gather figure by 0.008 (0.858), and each now fails `make test` if it drops below.
 - The known-failing list takes missed figures only. A new test that fails a correctness check cannot be listed, so it would fail `make test`.
 - The issue unit's one mutant row (`M005`) is waived, after the rewrite of the starvation guards removed the lines of `M009` and `M035`.
-- In the `unit-exec` squash-read case the code that offers a read is written out twice, once for the refused read and once for the read of the next cycle.
 - A fully masked indexed micro-op still reads its index registers, and a fully masked unit-stride instruction takes about 17 cycles.
 - A store hit and a load hit on lines of the same line-data bank in one cycle cost the store a cycle. A fill waits for a store merge in either bank, although the other bank's write port is free.
 - The large build's line data takes 24 half-used `fakeregfile_32x46` macros (2,451 um2) where one bank would take 12 (1,226 um2).
