@@ -142,7 +142,7 @@ longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
 The script was timed on the current code, pinned to two cores with
 ``taskset -c 0,1`` in a fresh clone with an empty home folder, with the other
-six cores nearly idle. Every step passed:
+six cores idle. Every step passed:
 
 .. list-table::
    :header-rows: 1
@@ -151,15 +151,15 @@ six cores nearly idle. Every step passed:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 10 min 3 s
+     - 10 min 33 s
    * - ``make lint elab coverage BUILD=small``
-     - 11 min 2 s
+     - 11 min 57 s
    * - ``make mutants BUILD=small``
-     - 10 min 42 s (31 rows run and killed, two waived)
+     - 12 min 28 s (31 rows run and killed, two waived)
    * - ``make formal BUILD=small``
-     - 1 min 14 s
+     - 1 min 18 s
    * - whole script
-     - 33 min 1 s
+     - 36 min 16 s
 
 The script was not timed on eight cores on this code.
 
