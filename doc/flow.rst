@@ -163,11 +163,11 @@ six cores idle. Every step passed:
 
 The script was not timed on eight cores on this code.
 
-The largest jobs of the large build's step are the ``kok_sim`` build (303
-processor seconds) and the ``unit-vlsu`` build and run (150 s). In the
-coverage step they are the instrumented ``kok_sim`` build (168 s) and the
-``unit-seq``, ``unit-vlsu`` and ``unit-exec`` builds and runs (154 s, 135 s
-and 127 s). The longest proof tasks are the MSHR cover (89 s) and the store
+The largest jobs of the large build's step are the ``kok_sim`` build (321
+processor seconds) and the ``unit-vlsu`` build and run (151 s). In the
+coverage step they are the instrumented ``kok_sim`` build (179 s) and the
+``unit-seq``, ``unit-vlsu`` and ``unit-exec`` builds and runs (166 s, 145 s
+and 143 s). The longest proof tasks are the MSHR cover (89 s) and the store
 queue BMC (47 s).
 
 In the mutant step the unmutated runs take the coverage step's models and
