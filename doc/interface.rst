@@ -532,7 +532,7 @@ A tour of a line runs from its allocation to its eviction. Its accesses are the 
 - by an access that touches a word already touched in the tour;
 - by any second access in the tour, when the detection table did not hold the line at its miss.
 
-An access is one line request of the load-store unit. A unit-stride, whole-register or mask store makes one request for the active bytes that one register writes in the line, and a segment store of any kind makes one request for each field of each segment. Indexed loads, and strided and indexed stores that are not segment stores, take their active elements in groups, elements ``4k`` to ``4k+3`` of the instruction on the large build and one element on the small build. A request takes the next elements of one group, in element order, while they fall in one line. An indexed segment load groups the segments of each field in the same way. An element that crosses a line is split, and its part in the next line starts a new request. In a strided store, an element that shares a byte with an earlier element of the request also starts a new one.
+An access is one line request of the load-store unit. A unit-stride, whole-register or mask store makes one request for the active bytes that one register writes in the line, and a segment store of any kind makes one request for each field of each active segment. Indexed loads, and strided and indexed stores that are not segment stores, take their active elements in groups, elements ``4k`` to ``4k+3`` of the instruction on the large build and one element on the small build. A request takes the next elements of one group, in element order, while they fall in one line. An indexed segment load groups the segments of each field in the same way. An element that crosses a line is split, and its part in the next line starts a new request. In a strided store, an element that shares a byte with an earlier element of the request also starts a new one.
 
 The detection table holds the last 32 distinct lines evicted by a fill, each with its temporal bit at that eviction. A miss sees an eviction from the second cycle after it. An indexed load that misses a line the table marks nontemporal is answered without allocating.
 
