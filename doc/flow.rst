@@ -151,33 +151,35 @@ six cores idle. Every step passed:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 10 min 33 s
+     - 11 min 46 s
    * - ``make lint elab coverage BUILD=small``
-     - 11 min 57 s
+     - 13 min 10 s
    * - ``make mutants BUILD=small``
-     - 12 min 28 s (31 rows run and killed, two waived)
+     - 14 min 37 s (31 rows run and killed, two waived)
    * - ``make formal BUILD=small``
-     - 1 min 18 s
+     - 1 min 51 s
    * - whole script
-     - 36 min 16 s
+     - 41 min 24 s
 
 The script was not timed on eight cores on this code.
 
-The largest jobs of the large build's step are the ``kok_sim`` build (321
-processor seconds) and the ``unit-vlsu`` build and run (151 s). In the
-coverage step they are the instrumented ``kok_sim`` build (179 s) and the
-``unit-seq``, ``unit-vlsu`` and ``unit-exec`` builds and runs (166 s, 145 s
-and 143 s). The longest proof tasks are the MSHR cover (89 s) and the store
-queue BMC (47 s).
+The largest jobs of the large build's step are the ``kok_sim`` build (358
+processor seconds) and the ``unit-vlsu`` build and run (191 s). In the
+coverage step they are the ``unit-seq`` build and run (202 s), the
+instrumented ``kok_sim`` build (190 s) and the ``unit-vlsu`` and
+``unit-exec`` builds and runs (162 s and 133 s). The longest proof tasks are
+the MSHR cover (63 s) and the store queue BMC (36 s).
 
 In the mutant step the unmutated runs take the coverage step's models and
 build nothing. A mutant build regenerates the C++ of its testbench, and
 only one generated file changes for a one-line fault. The first mutant of
-each testbench still recompiles every evaluation unit (110 to 120 s for
-``M009``, ``M014``, ``M016`` and ``M031`` in the run above), although
-``ccache`` holds every unit of the unmutated model, and a rebuild of that
-model into an empty folder hits 45 of its 46 compiles. Later mutants of the
-same testbench build in 8 to 48 s. Within one folder, the first misses come from the
+each testbench in each of the runner's two work folders still recompiles
+every evaluation unit (Verilator's wall time in the run above was 158 and
+95 s for ``M014`` and ``M016`` of ``unit-vlsu``, and 124 and 96 s for
+``M031`` and ``M037`` of ``unit-exec``), although ``ccache`` holds every
+unit of the unmutated model, and a rebuild of that model into an empty
+folder hits 45 of its 46 compiles. Later mutants of the same testbench
+built in 9 to 81 s. Within one folder, the first misses come from the
 precompiled header. With ``make unit-vlsu-build BUILD=small`` and the
 coverage flags on two idle cores, the first rebuild for ``M014`` after a
 full build took these times:
@@ -206,7 +208,7 @@ steps run in a fresh clone still rebuilt the first mutant of each
 testbench in 46 to 113 s, so the compiles of the coverage copy were not
 found from the mutant copies for another reason, which has not been found.
 The two steps took 12 min 28 s and 11 min 31 s that way, against 14 min
-58 s and 11 min 47 s above, but the ``kok_sim`` build, which the change does
+58 s and 11 min 47 s in a run with it, but the ``kok_sim`` build, which the change does
 not touch, also fell from 255 to 181 processor seconds, so the loads
 differed. The precompiled header is kept until the whole script is timed
 without it.
