@@ -140,6 +140,6 @@ Weaknesses:
 - The load-store unit's four-entry entry queue was not reviewed by a reviewer outside its design, and the timing of its wider entry select and its area are not measured.
 - The carry-save multiplier added about 15% to the large lane's cells.
 - `make mutants` limits a mutant's run to five times the clean run, timed on the same machine in the same step. On a heavily loaded machine a killed row could be reported as a timeout.
-- The first mutant build of each testbench in each copy still recompiles every evaluation unit (110 to 120 s) although one generated file changes and `ccache` holds the unmutated model. Within one folder the precompiled header causes it, and across the coverage copy and the mutant copies a second cause has not been found. Later mutants of the same testbench build in 5 to 48 s.
+- The first mutant build of each testbench in each copy still recompiles every evaluation unit (95 to 158 s for the load-store and execution-cluster testbenches in the timed CI run) although one generated file changes and `ccache` holds the unmutated model. Within one folder the precompiled header causes it, and across the coverage copy and the mutant copies a second cause has not been found. Later mutants of the same testbench built in 9 to 81 s in that run.
 - The gate-level reset check drives idle inputs, so a flop whose next value depends only on inputs becomes known after one edge even without a reset. The check finds missing resets only in state that holds itself. The interface sets no minimum reset length, so the check holds reset for one edge.
 - A Verilator build of kok_sim on the whole small netlist is estimated to need over 12 GB (383 MB for the 15,346 cells of the rename unit) and has not been tried.
