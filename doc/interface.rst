@@ -516,7 +516,7 @@ The trace port reports every allocation, hit and eviction of the line buffer, on
    * - Slot
      - Events
    * - 0
-     - Evictions, by a fill or by an invalidation
+     - Evictions, by a fill, an invalidation or a write error
    * - 1
      - Allocations
    * - 2
