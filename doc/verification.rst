@@ -130,7 +130,7 @@ The AXI subordinate returns the first R beat or the B response no earlier than `
 
 Error injection works per line, so that the reference model can see the same memory. With ``--rerr-rate`` P, a fraction P of lines answer every read with SLVERR and random data, and the model reads zeros from them. With ``--werr-rate`` P, a fraction P of lines answer every write with SLVERR and keep their old contents, and the model's writes to them are dropped. Spike's values no longer apply once the model has touched such a line or an error response has been sent, so the Spike checks stop there and the closing line says so.
 
-The MMU walks the program's own Sv39 tables in the AXI memory with the reference model's walker. It accepts a request when it has none outstanding and answers one to eight cycles later. ``--flush-rate`` P raises a flush, and separately an invalidate, with probability P in any cycle. Half of the invalidates are ``inval_all`` and half name the line of the latest AR, so they meet reads in flight and lines just filled.
+The MMU walks the program's own Sv39 tables in the AXI memory with the reference model's walker. It accepts a request when it has none outstanding and answers one to eight cycles later. ``--flush-rate`` P raises a flush, and separately an invalidate, with probability P in any cycle until the program has ended and the unit is idle, so that no eviction follows the closing read of the counters. Half of the invalidates are ``inval_all`` and half name the line of the latest AR, so they meet reads in flight and lines just filled.
 
 Options
 ~~~~~~~

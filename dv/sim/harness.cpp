@@ -311,13 +311,13 @@ void Harness::drive_inputs() {
   top_->mmu_resp_fault = answer ? mmu_walk_.fault : 0;
   if (answer) mmu_busy_ = false;
   mmu_answered_ = answer;
-  if (!in_reset_ && !flush_valid_ && chance(options_.flush_rate)) flush_valid_ = true;
+  if (!in_reset_ && random_requests_ && !flush_valid_ && chance(options_.flush_rate)) flush_valid_ = true;
   top_->mmu_flush_valid = flush_valid_ && !in_reset_;
 
   // INVALIDATE
   // Half of the random invalidates name the line of the latest AR, so they
   // meet reads in flight and lines just filled.
-  if (!in_reset_ && invalidates_.empty() && chance(options_.flush_rate)) {
+  if (!in_reset_ && random_requests_ && invalidates_.empty() && chance(options_.flush_rate)) {
     if (last_read_line_ != UINT64_MAX && chance(0.5)) invalidates_.push_back({last_read_line_, false});
     else invalidates_.push_back({0, true});
   }
@@ -1350,6 +1350,10 @@ int Harness::run() {
                     !last_stores_pending_ && !last_loads_pending_;
     if (finished) break;
   }
+
+  // An invalidate taken while the counters are read would evict lines after
+  // the evictions counter was sampled, so the closing checks get no more.
+  random_requests_ = false;
 
   if (!stopped() && cycle_ < options_.max_cycles) {
     if (options_.reset_at >= 0 && !mid_reset_done_)

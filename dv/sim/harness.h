@@ -178,6 +178,7 @@ class Harness {
   };
   std::deque<Invalidate> invalidates_;
   bool flush_valid_ = false;
+  bool random_requests_ = true;  // random MMU flushes and invalidates
   bool mmu_busy_ = false;
   bool mmu_answered_ = false;  // mmu_resp_valid in this cycle
   uint64_t mmu_answer_at_ = 0;
