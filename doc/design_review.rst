@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables, among them three cases found by working the narrowing design through while it was built and one found by a top-level rate test. The plans that registered the boundaries around rename and that write load data back out of order were reviewed the same way before they were built, and their cases are in the two tables after the design findings. The plan that splits the line data into two banks has the last table. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
+The architecture plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan against the requirements found six more cases. A code review of the landed main path and the work on the units since then added the rows in the code review and design tables, among them three cases found by working the narrowing design through while it was built and one found by a top-level rate test. The plans that registered the boundaries around rename and that write load data back out of order were reviewed the same way before they were built, and their cases are in the two tables after the design findings. The plan that splits the line data into two banks has the next table, and the last holds a case that verifiers found by measuring the trace port at the top level. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it.
 
 Where a row says "not yet covered", the part is not built or the test does not exist yet, and the row is also on the known-issues list in the README.
 
@@ -456,3 +456,21 @@ The plan that splits the line data into two banks, so that a load hit and a stor
      - Verification gap
      - The program ``trace_slots`` scatters into a hot table of four lines while it gathers new sparse lines and the table, so fills arrive while the table is hit and the scatter drains.
      - Top-level program ``trace_slots`` (18 hits in ``make coverage BUILD=small``, not yet run on the large build), and ``unit-lbuf`` test every_slot on both builds
+
+Findings at the trace port
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 73
+     - An invalidation of every line, taken shortly before the unit goes idle. ``status_busy`` falls while the doomed lines are still being dropped one per cycle, so their evictions are traced and counted after it is low, and counter 9 read at that point disagrees with the trace.
+     - Port rule
+     - The line buffer raises ``drop_pending`` from a register while any held line waits to be dropped, from the cycle it is marked, and the load-store unit does not report idle while it is high.
+     - The harness check that every drop is traced with ``status_busy`` high in its cycle (a copy without the flag fails ``hash_probe`` on the large build at seed 1), the ``unit-vlsu`` check of the idle flag against the drop flag, ``unit-lbuf`` (no tour open and the flag low after every line is invalidated), and the assertions ``a_drop_flagged`` and ``a_doomed_flagged``

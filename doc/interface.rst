@@ -404,7 +404,7 @@ Status
      - Meaning
    * - ``status_busy``
      - 1
-     - An accepted instruction has not responded or has not yet written its destination registers, or one of the two pending flags below is set. The vector registers hold their final values once it is low
+     - An accepted instruction has not responded or has not yet written its destination registers, one of the two pending flags below is set, or the line buffer has still to drop a line after an invalidation or a write error. The vector registers hold their final values once it is low
    * - ``status_stores_pending``
      - 1
      - A vector store has an element not yet written to memory and acknowledged
@@ -540,7 +540,7 @@ An allocation carries the touch bits and temporal bit of the accesses up to the 
 
 A held line loses its temporal bit, with no trace event, after twice as many aging steps as the buffer has lines (64 on the large build, 16 on the small one) without being hit itself. An aging step is an indexed load that misses every line and every open MSHR and whose line the detection table holds. Its eviction event, or its next hit unless that hit sets the bit again, shows the bit clear. A hit or its own allocation starts the count again.
 
-The trace counts agree with the counters: allocation events equal ``CNT_ALLOCATIONS``, eviction events ``CNT_EVICTIONS``, and hit events ``CNT_HITS``, over any interval that starts and ends with the unit idle.
+The trace counts agree with the counters: allocation events equal ``CNT_ALLOCATIONS``, eviction events ``CNT_EVICTIONS``, and hit events ``CNT_HITS``, over any interval that starts and ends with ``status_busy`` low.
 
 Execution
 ---------

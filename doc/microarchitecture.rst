@@ -107,7 +107,7 @@ Interfaces between units
    * - ``kok_lbuf_if``
      - load-store unit
      - line buffer
-     - Load line requests and data, store line writes and acknowledgements
+     - Load line requests and data, store line writes and acknowledgements, lines still to drop
    * - ``kok_lane_if``
      - issue
      - lanes, cross-lane unit

@@ -93,6 +93,9 @@ Checks
    * - Trace hits and evictions follow an allocation, the touch bitmap only grows within a tour
      - Every trace event
      - Interface specification
+   * - An eviction traced without an allocation beside it, which is a drop, comes with ``status_busy`` high in its cycle
+     - Every trace event
+     - Interface specification, and the microarchitecture for fills and drops never sharing a cycle
    * - Traced allocations, hits and evictions equal counters 8, 5 and 9, and every traced eviction is classified as a tour
      - End of the run
      - Interface specification

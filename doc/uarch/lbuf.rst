@@ -235,6 +235,8 @@ Invalidation
 
 One invalidation is accepted per cycle, for one line or for all lines. Matching lines are marked doomed at once, so no later lookup hits them, and each is dropped (valid cleared) in a cycle in which it is unpinned and no fill installs. Matching MSHRs stop accepting joins and stop allocating. ``inval_ready`` is low in the cycle of a write error, because that error uses the same path to invalidate its own line.
 
+While a doomed line waits, ``drop_pending`` on ``kok_lbuf_if`` keeps the load-store unit from reporting idle, so ``status_busy`` stays high until the last drop has been traced and counted. The flag leaves a register loaded from the doomed lines and from an invalidation that matches a held line, so it rises in the cycle a line is marked. A write error is acknowledged to the load-store unit in the cycle it marks its line, and the store queue empties a cycle later, so ``status_busy`` has no gap between the two.
+
 Errors
 ------
 
@@ -266,7 +268,7 @@ The trace port has four slots, one per event source, so every allocation, hit an
    * - Slot
      - Event
    * - 0
-     - Eviction of a valid line by a fill, or its drop after an invalidation (fills and drops never happen in the same cycle)
+     - Eviction of a valid line by a fill, or its drop after an invalidation or a write error (fills and drops never happen in the same cycle)
    * - 1
      - Allocation by a fill
    * - 2
@@ -298,7 +300,7 @@ The events below are exact and feed the counters.
    * - ``allocate``
      - A fill that installs a line
    * - ``evict``
-     - A valid line replaced by a fill, or dropped after invalidation
+     - A valid line replaced by a fill, or dropped after an invalidation or a write error
    * - ``no_allocate``
      - An indexed MSHR freed without installing for any reason but the next (nontemporal, error, invalidated, or line already held)
    * - ``all_pinned``

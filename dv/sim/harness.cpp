@@ -614,6 +614,11 @@ void Harness::process_transfers() {
   }
 
   // TRACE
+  // A drop never shares a cycle with a fill, and status_busy stays high
+  // while a line is still to be dropped, so it was high in the drop's cycle.
+  if (!in_reset_ && s.trace[0].valid && !s.trace[1].valid && !last_busy_)
+    fail("drop of line " + hex(s.trace[0].line << 6) + " traced with status_busy low in its cycle");
+
   // Events of one cycle concern distinct lines, so the slots are taken in
   // any order.
   for (const Sample::TraceEvent& e : s.trace) {

@@ -28,6 +28,9 @@ interface kok_lbuf_if;
   logic                   ack_valid;
   logic                   ack_error;
 
+  // invalidated or failed lines not yet dropped, so the unit is not idle
+  logic                   drop_pending;
+
   modport vlsu(
       output ld_valid,
       output ld_line,
@@ -45,7 +48,8 @@ interface kok_lbuf_if;
       output st_strb,
       input st_ready,
       input ack_valid,
-      input ack_error
+      input ack_error,
+      input drop_pending
   );
   modport lbuf(
       input ld_valid,
@@ -64,7 +68,8 @@ interface kok_lbuf_if;
       input st_strb,
       output st_ready,
       output ack_valid,
-      output ack_error
+      output ack_error,
+      output drop_pending
   );
 
 endinterface

@@ -526,7 +526,8 @@ module kok_lbuf
       .drop_valid        (drop_valid),
       .drop_line         (drop_line),
       .drop_touch        (drop_touch),
-      .drop_temporal     (drop_temporal)
+      .drop_temporal     (drop_temporal),
+      .drop_pending      (lbuf.drop_pending)
   );
 
   // LINE DATA

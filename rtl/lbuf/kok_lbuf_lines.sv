@@ -61,7 +61,8 @@ module kok_lbuf_lines
     output logic                   drop_valid,
     output logic [LINE_ADDR_W-1:0] drop_line,
     output logic [ LINE_WORDS-1:0] drop_touch,
-    output logic                   drop_temporal
+    output logic                   drop_temporal,
+    output logic                   drop_pending     // registered, a doomed line waits to drop
 );
 
   localparam int unsigned PIN_W = 2;  // one read and one store update at most
@@ -307,6 +308,13 @@ module kok_lbuf_lines
   assign drop_line = tag[drop_idx];
   assign drop_touch = touch[drop_idx];
   assign drop_temporal = temporal[drop_idx];
+
+  // A kill of a held line counts from its request, so the flag rises in the
+  // cycle the line is marked and has no gap after a write acknowledgement.
+  always_ff @(posedge clk) begin
+    if (rst) drop_pending <= 1'b0;
+    else drop_pending <= |(valid & doomed) || (inval_valid && |inval_match);
+  end
 
   // STATE UPDATE
   // A line loses its temporal bit after AGE_MISSES misses of recently

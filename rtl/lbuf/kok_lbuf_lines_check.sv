@@ -7,6 +7,9 @@ module kok_lbuf_lines_check
     input logic                    clk,
     input logic                    rst,
     input logic [BUFFER_LINES-1:0] valid,
+    input logic [BUFFER_LINES-1:0] doomed,
+    input logic                    drop_valid,
+    input logic                    drop_pending,
     input logic [ LINE_ADDR_W-1:0] tag        [BUFFER_LINES],
     input logic [             1:0] pin        [BUFFER_LINES],
     input logic                    fetch_valid,
@@ -71,6 +74,13 @@ module kok_lbuf_lines_check
     assert property (@(posedge clk) disable iff (rst) pin[i] != 2'd3);
   end
 
+  // DROPS PENDING
+  a_drop_flagged :
+  assert property (@(posedge clk) disable iff (rst) drop_valid |-> drop_pending);
+
+  a_doomed_flagged :
+  assert property (@(posedge clk) disable iff (rst) (valid & doomed) != '0 |=> drop_pending);
+
   a_pin_no_underflow :
   assert property (@(posedge clk) disable iff (rst)
       read_done && update_done && read_idx == update_idx |-> pin[read_idx] == 2'd2);
@@ -78,19 +88,22 @@ module kok_lbuf_lines_check
 endmodule
 
 bind kok_lbuf_lines kok_lbuf_lines_check u_lines_check (
-    .clk        (clk),
-    .rst        (rst),
-    .valid      (valid),
-    .tag        (tag),
-    .pin        (pin),
-    .fetch_valid(fetch_valid),
-    .fetch_idx  (fetch_idx),
-    .read_done  (read_done),
-    .read_idx   (read_idx),
-    .update_done(update_done),
-    .update_idx (update_idx),
-    .fill_take  (fill_take),
-    .victim_idx (victim_idx),
-    .first_q    (first_q),
-    .second_q   (second_q)
+    .clk         (clk),
+    .rst         (rst),
+    .valid       (valid),
+    .doomed      (doomed),
+    .drop_valid  (drop_valid),
+    .drop_pending(drop_pending),
+    .tag         (tag),
+    .pin         (pin),
+    .fetch_valid (fetch_valid),
+    .fetch_idx   (fetch_idx),
+    .read_done   (read_done),
+    .read_idx    (read_idx),
+    .update_done (update_done),
+    .update_idx  (update_idx),
+    .fill_take   (fill_take),
+    .victim_idx  (victim_idx),
+    .first_q     (first_q),
+    .second_q    (second_q)
 );

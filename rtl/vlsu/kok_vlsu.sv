@@ -500,6 +500,6 @@ module kok_vlsu
   assign status_loads_pending = loads_held || reads_pending;
   assign status_stores_pending = stores_held || !stores_empty;
   assign ctrl.vlsu_idle = !loads_held && !stores_held && loads_empty && stores_empty
-      && !reads_pending && !tlb_busy;
+      && !reads_pending && !tlb_busy && !lbuf.drop_pending;
 
 endmodule

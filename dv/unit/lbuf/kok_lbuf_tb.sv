@@ -252,6 +252,7 @@ module kok_lbuf_tb;
 
   // trace events of the hit slots, checked against the port traffic
   logic hit_answer_due;  // a load hit traced in the last cycle
+  logic drop_pending_before;  // drop_pending in the last cycle
   line_t hit_answer_line;
   touch_t hit_answer_touch;
   int unsigned quads;  // cycles with all four slots valid
@@ -497,6 +498,7 @@ module kok_lbuf_tb;
     if (rst) begin
       tours.delete();
       hit_answer_due = 1'b0;
+      drop_pending_before = 1'b0;
       if (lbuf.ld_ready || lbuf.st_ready || inval_ready || axi_rready || axi_bready) begin
         fail("a port is ready during reset");
       end
@@ -590,6 +592,14 @@ module kok_lbuf_tb;
         else bus_error_reads++;
         if (bus_error_addr[LINE_OFFSET_W-1:0] != '0) fail("bus error address not line aligned");
       end
+
+      // A drop never shares a cycle with a fill, so an eviction with no
+      // allocation beside it is a drop, which the flag must have shown.
+      if (trace_valid[0] && !trace_valid[1] && !drop_pending_before) begin
+        fail($sformatf("drop of line %h traced with drop_pending low in its cycle",
+                       trace_line[LINE_ADDR_W-1:0]));
+      end
+      drop_pending_before = lbuf.drop_pending;
 
       // Events of one cycle concern distinct lines, so slot order is free.
       for (int unsigned t = 0; t < TRACE_SLOTS; t++) begin
@@ -796,6 +806,8 @@ module kok_lbuf_tb;
     inval_req_line = '0;
     drain();
     repeat (BUFFER_LINES + 8) @(posedge clk);
+    if (lbuf.drop_pending) fail("drop_pending still high after every line was invalidated");
+    if (tours.size() != 0) fail($sformatf("%0d tours open after every line was invalidated", tours.size()));
   endtask
 
   // TEST SEQUENCE

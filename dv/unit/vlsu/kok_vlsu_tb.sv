@@ -372,6 +372,7 @@ module kok_vlsu_tb;
   logic  [ LINE_BITS-1:0] n_rsp_data;
   logic                   n_rsp_error;
   logic                   n_ack_valid;
+  logic                   n_drop_pending;
   logic                   n_squash;
   logic  [           1:0] n_commit_mem;
   logic                   n_mmu_req_ready;
@@ -677,6 +678,10 @@ module kok_vlsu_tb;
       n_ack_valid = 1'b1;
       void'(ack_due.pop_front());
     end
+
+    // line buffer drops, in short runs
+    if (n_drop_pending) n_drop_pending = ($urandom_range(99) < 70);
+    else n_drop_pending = ($urandom_range(99) < 3);
     if (expected_writes.size() > 0 && !status_stores_pending) begin
       fail("stores pending but status_stores_pending is low");
     end
@@ -786,6 +791,7 @@ module kok_vlsu_tb;
     lbuf.rsp_error = n_rsp_error;
     lbuf.ack_valid = n_ack_valid;
     lbuf.ack_error = 1'b0;
+    lbuf.drop_pending = n_drop_pending;
     ctrl.squash = n_squash;
     ctrl.commit_mem = n_commit_mem;
     ctrl.commit_valid = '0;
@@ -1322,6 +1328,7 @@ module kok_vlsu_tb;
     n_uop_valid = 0;
     n_rsp_valid = 0;
     n_ack_valid = 0;
+    n_drop_pending = 0;
     n_squash = 0;
     n_commit_mem = 0;
     n_mmu_resp_valid = 0;
@@ -1529,6 +1536,7 @@ module kok_vlsu_tb;
       step();
       @(posedge clk);
       #1;
+      if (lbuf.drop_pending && ctrl.vlsu_idle) fail("vlsu_idle high with a line buffer drop pending");
       drive();
       if (next_insn >= insns.size() && rob_list.size() == 0 && !uop_presented && !squash_pending
           && loads_unchecked() == 0

@@ -101,7 +101,7 @@ Failing tests, listed in `dv/tests/known_failing.list`:
 
 Targets not yet met or not measured:
 - axpy reaches 75.2% of the read-port bound on the small build. Each unit-stride store register is half a line there and is written as its own half-line write, so the stores need as many write beats as the loads need read beats, and rename waits for free registers in about a fifth of the cycles. Of two attempts, raising the writes awaiting B from 8 to 16 brought it from 72.5% to 76.1% in the load-store unit's own tree, and releasing store data and load registers earlier gained nothing. Merging the two half-line writes in the store queue is the next step. The large build reaches 80.1% with a small margin: rename still waits on multiply-queue credits in about 137 cycles of the run, because a credit returns three cycles after the queue pops.
-- Synthesis. `make synth BUILD=small` misses setup by 182.4 ps at 76 endpoints (RTL of revision bb75256). 75 are in the load-store unit's load queue and load request stage, on a path from a load-store unit flop through the issue unit's `vrf.wr_ready` and back. One is the `status_busy` output (−24.3 ps). The large load-store unit misses by up to 338.0 ps at 17,935 endpoints, mostly from the element generator's `b_eew` register. `make synth BUILD=large` has not been run. The large cross-lane and load-store units have 477,590 and 488,085 cells and need 9.9 GB and 8.4 GB to synthesize. The figures predate the load-store and issue unit mends of the same landing, which were not synthesized.
+- Synthesis. `make synth BUILD=small` misses setup by 182.4 ps at 76 endpoints (RTL of revision bb75256). 75 are in the load-store unit's load queue and load request stage, on a path from a load-store unit flop through the issue unit's `vrf.wr_ready` and back. One is the `status_busy` output (−24.3 ps). The large load-store unit misses by up to 338.0 ps at 17,935 endpoints, mostly from the element generator's `b_eew` register. `make synth BUILD=large` has not been run. The large cross-lane and load-store units have 477,590 and 488,085 cells and need 9.9 GB and 8.4 GB to synthesize. The figures predate the load-store and issue unit mends of the same landing, which were not synthesized, and the line buffer's registered drop flag, which adds a term to the load-store unit's idle flag and so to the `status_busy` output path.
 - Hold before placement. The port minimum delays are the fastest ASAP7 flop clock-to-output (32.2 ps) and minus the largest hold time (73.8 ps). One SDC serves both corners, so at the fast corner every output that a flop drives directly misses hold by up to 26.9 ps. Flops that drive register file macro write data directly miss the macros' 50 ps hold, which is not scaled at the fast corner (small load-store unit −2.3 ps, large line buffer −1.9 ps). Hold buffering is left to layout, which has not been run with these constraints. The platform's fast-corner library of simple cells is a later release than its slow one, and OpenSTA drops 28 XOR, XNOR and half-adder arcs when it links it (warning STA-1111), so fast-corner hold through those cells is not fully checked.
 - Coverage of the large build (`make coverage BUILD=large`) was measured before the line data was split into two banks and before the program `trace_slots` was added, with every unit testbench except `unit-lanedp`: 96.5% of lines, 98.4% of branches and 15 of 16 cover points (`c_trace_every_slot` not hit). Below 90% only the lines of the interface packages (80.3%), whose missed lines are case arms of functions in `kok_exec_pkg` that Verilator counts as never entered although the functions run. It has not been rerun on the current code.
 
