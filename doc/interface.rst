@@ -461,7 +461,7 @@ Counters
      - Fills that allocated a line
    * - 9
      - ``CNT_EVICTIONS``
-     - Valid lines replaced
+     - Lines evicted by a fill, an invalidation or a write error
    * - 10
      - ``CNT_NO_ALLOCATE``
      - Indexed fills delivered without allocating, other than those of ``CNT_ALL_PINNED``: the line was predicted nontemporal, the fill had an error, the line was invalidated while the read was outstanding, or the line was already held
