@@ -682,6 +682,7 @@ module kok_vlsu_tb;
     // line buffer drops, in short runs
     if (n_drop_pending) n_drop_pending = ($urandom_range(99) < 70);
     else n_drop_pending = ($urandom_range(99) < 3);
+
     if (expected_writes.size() > 0 && !status_stores_pending) begin
       fail("stores pending but status_stores_pending is low");
     end
