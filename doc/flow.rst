@@ -141,8 +141,9 @@ on eight cores. The test runner writes the processor seconds of every job,
 longest first, to ``build/$(BUILD)/logs/cpu.txt``.
 
 The script was timed on the current code, pinned to two cores with
-``taskset -c 0,1`` in a fresh clone with an empty home folder, with the other
-six cores idle. Every step passed:
+``taskset -c 0,1`` in a fresh clone with an empty home folder. Simulations ran
+on the other six cores for its first eight minutes, and then they were idle.
+Every step passed:
 
 .. list-table::
    :header-rows: 1
@@ -151,36 +152,35 @@ six cores idle. Every step passed:
    * - Step
      - Wall time on two cores
    * - ``make lint test elab BUILD=large``
-     - 11 min 46 s
+     - 14 min 19 s
    * - ``make lint elab coverage BUILD=small``
-     - 13 min 10 s
+     - 14 min 43 s
    * - ``make mutants BUILD=small``
-     - 14 min 37 s (31 rows run and killed, two waived)
+     - 14 min 1 s (31 rows run and killed, two waived)
    * - ``make formal BUILD=small``
-     - 1 min 51 s
+     - 1 min 40 s
    * - whole script
-     - 41 min 24 s
+     - 44 min 43 s
 
 The script was not timed on eight cores on this code.
 
-The largest jobs of the large build's step are the ``kok_sim`` build (358
-processor seconds) and the ``unit-vlsu`` build and run (191 s). In the
-coverage step they are the ``unit-seq`` build and run (202 s), the
-instrumented ``kok_sim`` build (190 s) and the ``unit-vlsu`` and
-``unit-exec`` builds and runs (162 s and 133 s). The longest proof tasks are
-the MSHR cover (63 s) and the store queue BMC (36 s).
+The largest jobs of the large build's step are the ``kok_sim`` build (463
+processor seconds) and the ``unit-vlsu`` build and run (215 s). In the
+coverage step they are the instrumented ``kok_sim`` build (223 s), the
+``unit-seq`` build and run (197 s) and the ``unit-vlsu`` and ``unit-exec``
+builds and runs (189 s and 177 s). The longest proof tasks are the MSHR
+cover (58 s) and the store queue cover (30 s).
 
 In the mutant step the unmutated runs take the coverage step's models and
 build nothing. A mutant build regenerates the C++ of its testbench, and
-only one generated file changes for a one-line fault. The first mutant of
-each testbench in each of the runner's two work folders still recompiles
-every evaluation unit (Verilator's wall time in the run above was 158 and
-95 s for ``M014`` and ``M016`` of ``unit-vlsu``, and 124 and 96 s for
-``M031`` and ``M037`` of ``unit-exec``), although ``ccache`` holds every
-unit of the unmutated model, and a rebuild of that model into an empty
-folder hits 45 of its 46 compiles. Later mutants of the same testbench
-built in 9 to 81 s. Within one folder, the first misses come from the
-precompiled header. With ``make unit-vlsu-build BUILD=small`` and the
+only one generated file changes for a one-line fault. Some mutant builds
+still recompile every evaluation unit, although ``ccache`` holds every unit
+of the unmutated model, and a rebuild of that model into an empty folder
+hits 45 of its 46 compiles. Verilator's wall time in the run above was
+159 s for ``M014``, the first ``unit-vlsu`` row, against 17 to 53 s for the
+other five, and 132 to 145 s for each of the three ``unit-exec`` rows. The
+``unit-lbuf`` rows built in 10 to 44 s. Within one folder, the first misses
+come from the precompiled header. With ``make unit-vlsu-build BUILD=small`` and the
 coverage flags on two idle cores, the first rebuild for ``M014`` after a
 full build took these times:
 

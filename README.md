@@ -83,7 +83,7 @@ Targets come from the requirements. Every figure names the make target that meas
 | Hold slack before placement, slow and fast corners | 0 ps or more | small block +21.6 ps slow, −26.9 ps fast (missed). Every unit misses at the fast corner (−26.4 to −26.9 ps). The issue units (−5.4 ps), sequencers (−1.8 ps) and load-store units (−2.7 ps) also miss at the slow corner when synthesized alone. Layout not run | `make synth BUILD=<build>` |
 | Line and branch coverage, small build | 90% each, and every cover point | 96.3% of lines and 97.5% of branches, 16 of 16 cover points (`c_trace_every_slot` 21 hits) | `make coverage BUILD=small` |
 | The same, large build | the same | 96.5% of lines, 98.4% of branches and 15 of 16 cover points, measured on the code before the two-bank line data and `trace_slots`, not rerun since | `make coverage BUILD=large` |
-| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | 41 min 24 s pinned to two cores in a fresh clone with an empty HOME (large step 11 min 46 s, small step 13 min 10 s, mutants 14 min 37 s, proofs 1 min 51 s), with the other six cores idle. Not timed on 8 cores on this code | `.ci/run` |
+| `.ci/run` wall time | under 75 minutes pinned to two cores, half an hour aimed for on 8 cores | 44 min 43 s pinned to two cores in a fresh clone with an empty HOME (large step 14 min 19 s, small step 14 min 43 s, mutants 14 min 1 s, proofs 1 min 40 s), with simulations on the other six cores for the first eight minutes. Not timed on 8 cores on this code | `.ci/run` |
 
 `make test` runs the unit testbenches, the reference model's self-test, and the top-level program runs of `dv/tests/tests.list` against Spike and the reference model: 166 runs on the small build, and 107 on the large build, which keeps one configuration of each program and runs the other 59 in `make soak`. Eight more runs are in `make soak` on both builds. The runs use AXI latency, backpressure, response stalls, out-of-order return, error injection, MMU flushes, invalidates and resets in mid-traffic, among them one-cycle resets and resets while an MMU request is held. In every cycle of a reset the harness checks that no handshake valid or ready output is asserted, and at every idle point that each stored byte was written as often as the model's stores write it (elements of one indexed store that meet on a byte may merge). Every run passes except where a run's only failure is a missed figure that `dv/tests/known_failing.list` lists for that build, with its reason. `make mutants BUILD=small` runs the mutant table (`dv/mutants/mutants.tsv`) of 33 rows: 31 killed and two waived, each with its reason. eqy was run on both waived rows and proved neither. `make formal BUILD=small` passes its 18 checks: proofs of the FIFO and of the wait buffer's replay bound (unbounded), of the MSHR rules and answer bounds (depth 16), of rename register conservation through restore (depth 7) and of store-queue order and exactly-once writes (depth 12), their cover runs, the FIFO harness in Verilator, and six deliberate test bugs, each written into a copy of a design file and caught. Each proved property also runs as a concurrent assertion in every simulation. `make model` checks the ordering rules with Rumur and catches each of its ten deliberate test bugs.
 
@@ -140,6 +140,6 @@ Weaknesses:
 - The load-store unit's four-entry entry queue was not reviewed by a reviewer outside its design, and the timing of its wider entry select and its area are not measured.
 - The carry-save multiplier added about 15% to the large lane's cells.
 - `make mutants` limits a mutant's run to five times the clean run, timed on the same machine in the same step. On a heavily loaded machine a killed row could be reported as a timeout.
-- The first mutant build of each testbench in each copy still recompiles every evaluation unit (95 to 158 s for the load-store and execution-cluster testbenches in the timed CI run) although one generated file changes and `ccache` holds the unmutated model. Within one folder the precompiled header causes it, and across the coverage copy and the mutant copies a second cause has not been found. Later mutants of the same testbench built in 9 to 81 s in that run.
+- Some mutant builds still recompile every evaluation unit (in the timed CI run the first load-store unit row in 159 s and each of the three execution-cluster rows in 132 to 145 s, against 10 to 53 s for the other load-store unit and line buffer rows) although one generated file changes and `ccache` holds the unmutated model. Within one folder the precompiled header causes it, and across the coverage copy and the mutant copies a second cause has not been found.
 - The gate-level reset check drives idle inputs, so a flop whose next value depends only on inputs becomes known after one edge even without a reset. The check finds missing resets only in state that holds itself. The interface sets no minimum reset length, so the check holds reset for one edge.
 - A Verilator build of kok_sim on the whole small netlist is estimated to need over 12 GB (383 MB for the 15,346 cells of the rename unit) and has not been tried.
